@@ -127,6 +127,12 @@ Ports
      - 1
      - async
      - line-domain reset, active low
+   * - ``line_active``
+     - out
+     - 1
+     - line
+     - low while the line domain is in reset; it falls with ``rst_line_n``
+       and rises a few cycles after its release
    * - ``rx_data``
      - in
      - W
@@ -303,6 +309,33 @@ In the current release the upstream and time-of-day outputs hold their idle
 values at all times: ``tx_data``, ``tx_en``, ``grant_req_ready``,
 ``grant_rsp_valid``, ``grant_rsp``, ``s_axis_tready``, ``pps``, ``tod_sec``
 and ``tod_ns`` are 0. No grant or payload transfer is accepted.
+
+Upstream rules
+~~~~~~~~~~~~~~
+
+The upstream path is built in a later release. These rules of its ports are
+fixed now, so that the framing sublayer can be designed against them.
+
+Every accepted grant first gets a verdict on ``grant_rsp`` when it is checked
+at the head of the queue: ISSUED, or a final rejection (LATE, OVERLAP,
+BAD_FRAME, BAD_PROFILE or FLUSHED). An issued grant later gets exactly one
+final outcome (SENT, UNDERRUN or ABANDONED). Verdicts come in grant order,
+outcomes of issued grants come in grant order, and a grant's verdict comes
+before its outcome. The payload source sends one TLAST-delimited packet for
+each issued grant, in verdict order, and none for a rejected grant, so a
+rejected grant never holds up the payload of the grants behind it.
+
+Loss of frame or of signal invalidates the frame timing of every frame
+received before it. A grant whose frame was received before the loss is
+rejected as BAD_FRAME, and ``tx_en`` stays low from the loss until sync is
+declared again.
+
+A line reset cancels every outstanding grant and packet without a response.
+``line_active`` tells the sublayer that this happened. After it rises again,
+the source starts with a new packet and forgets the grants it had submitted.
+
+When the line clock stops, ``tx_en`` is forced low from the APB domain
+without waiting for a line clock edge, so the laser cannot stay on.
 
 Line format
 -----------

@@ -187,15 +187,16 @@ package hbl_pkg;
 
   // upstream grant request and response
 
-  typedef enum logic [2:0] {
-    HBL_GRANT_SENT        = 3'd0,
-    HBL_GRANT_UNDERRUN    = 3'd1,
-    HBL_GRANT_ABANDONED   = 3'd2,
-    HBL_GRANT_LATE        = 3'd3,
-    HBL_GRANT_OVERLAP     = 3'd4,
-    HBL_GRANT_BAD_FRAME   = 3'd5,
-    HBL_GRANT_BAD_PROFILE = 3'd6,
-    HBL_GRANT_FLUSHED     = 3'd7
+  typedef enum logic [3:0] {
+    HBL_GRANT_ISSUED      = 4'd0,
+    HBL_GRANT_SENT        = 4'd1,
+    HBL_GRANT_UNDERRUN    = 4'd2,
+    HBL_GRANT_ABANDONED   = 4'd3,
+    HBL_GRANT_LATE        = 4'd4,
+    HBL_GRANT_OVERLAP     = 4'd5,
+    HBL_GRANT_BAD_FRAME   = 4'd6,
+    HBL_GRANT_BAD_PROFILE = 4'd7,
+    HBL_GRANT_FLUSHED     = 4'd8
   } hbl_grant_status_e;
 
   typedef struct packed {
