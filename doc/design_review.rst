@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who took no part in it
+and worked concrete cases through it. A second review of the plan added five
+cases. Each row gives the failing case, its severity, the fix taken, and the
+test or run that covers it. A row whose test does not exist yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - The equalization delay was read when a grant reached the queue head
+       instead of at its frame's PSBd, so lowering it mid-frame timed old
+       grants with the new delay and could split one map across two delays.
+     - Each frame-time table entry stores its frame's upstream start, taken
+       with the delay latched at that PSBd, and every grant is timed from
+       its own entry.
+     - Not written: the upstream path is not built.
+   * - DR-2
+     - high
+     - The payload stream had no delimiter per grant, so one rejected,
+       flushed or underrun grant shifted the payload of every later burst.
+     - One TLAST-delimited packet per grant, each sent or discarded exactly
+       once, with a length mismatch flagged.
+     - Not written: the upstream path is not built.
+   * - DR-3
+     - high
+     - The truncate mark travelled with the codeword in which the signal was
+       lost and reached delivery after the previous codeword had left without
+       TLAST.
+     - Loss reaches delivery on a side path around the decoder, naming the
+       number of complete codewords, and arrives inside the decode latency.
+     - ``ds_truncation`` (signal loss at every word of a codeword, both
+       widths) and the delivery unit testbench.
+   * - DR-4
+     - medium
+     - A profile bank commit between the head check and the burst lengthened
+       a checked burst into the next burst's laser lead.
+     - Each grant records the bank it was checked with. A commit applies to
+       later head checks and reads as pending while a referenced bank is in
+       use.
+     - Not written: the upstream path is not built.
+   * - DR-5
+     - medium
+     - Bursts were answered at hand-over, so a later loss of signal or
+       underrun could not be reported or was reported twice.
+     - A grant's outcome is reported once it is final, in queue order.
+     - Not written: the upstream path is not built.
+   * - DR-6
+     - medium
+     - The SFC prediction followed the last accepted SFC, so one discarded
+       frame gave a false jump on the next, and a time capture programmed on
+       a discarded superframe was silently lost.
+     - The prediction advances once per frame in sync, accepted or not, and
+       restarts at the first valid SFC after sync. A missed capture is
+       reported.
+     - ``ds_psbd`` (three-flip SFC followed by valid frames, wraparound,
+       real jump). The capture part is not written: the time-of-day unit is
+       not built.
+   * - DR-7
+     - high
+     - With a payload stream of W bits, every source gap during a burst had
+       to be covered by prefetch, about 124 kbit for a full-frame grant.
+     - The payload stream is 2W bits wide, so the source refills at twice
+       the line rate.
+     - Not written: the upstream path is not built.
+   * - DR-8
+     - medium
+     - The decoder's delay buffer did not fit a 128-row macro at W = 32, and
+       sideband made rows wider than 64 bits at W = 64.
+     - The buffer holds data only, two 32-bit words share a row, and the
+       sideband is regenerated.
+     - The RS decoder testbench with the macro's simulation model, both
+       widths. The synthesis check of one macro per build is not run yet.
+   * - DR-9
+     - medium
+     - Two bursts less than a word apart need one transmit word holding the
+       tail of one and the head of the next.
+     - The output stage shifts tail and head separately and merges them
+       under bit masks.
+     - Not written: the upstream path is not built.
+   * - DR-10
+     - medium
+     - Four candidates could all be taken by decoys, delaying sync past the
+       second PSync.
+     - The specification bounds the guarantee at three decoys per frame and
+       states that more decoys can delay lock but never cause a false one.
+     - ``ds_decoys`` (three decoys per frame, and 200 frames at a higher
+       density).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-1
+     - high
+     - A grant for a frame received before a loss of signal arrives after
+       the queue flush, finds its frame still in the frame-time table, and
+       turns the laser on during hunt.
+     - Loss of frame or signal invalidates the timing of every earlier
+       frame, such a grant is rejected as BAD_FRAME, and transmit enable
+       stays low until sync is declared again. The rule is in the
+       specification.
+     - Not written: the upstream path is not built. Listed in the test plan.
+   * - SR-2
+     - high
+     - A rejected grant's packet sits between two valid grants' packets on
+       the payload stream, and consuming it late starves the valid burst
+       behind it.
+     - Each grant gets an ISSUED or rejection verdict when checked at the
+       head, and the source sends packets for issued grants only. The rule
+       is in the specification.
+     - Not written: the upstream path is not built. Listed in the test plan.
+   * - SR-3
+     - high
+     - When the recovered clock stops, a line-domain APB access waits
+       forever and transmit enable can stay high.
+     - APB accesses time out after 64 ``pclk`` cycles with PSLVERR and a
+       pending status. Forcing transmit enable low from the APB domain is
+       specified for the upstream path.
+     - ``line_clock_stop`` and the register unit testbench. The transmit
+       enable part is not written: the upstream path is not built.
+   * - SR-4
+     - medium
+     - After a line reset, the source carries on with a half-sent packet,
+       and the payload stream stays behind the grants.
+     - A line reset cancels every outstanding grant and packet without a
+       response. ``line_active`` reports the reset, and the source restarts
+       with a new packet.
+     - ``line_active`` is checked by the reset tests. The packet rule is not
+       written: the upstream path is not built.
+   * - SR-5
+     - high
+     - Syndromes with S0 = 1 and all others 0, made by 32 errors, give a
+       locator of degree 0 with no roots, so an uncorrectable codeword
+       passed as clean. With 17 such errors, 15 good symbols were altered.
+     - The key-equation unit outputs its register length, and a codeword is
+       correctable only when that length, the locator degree and the root
+       count are equal and at most 16.
+     - The RS decoder testbench's constructed-syndrome cases (32 and 17
+       errors).
