@@ -1,0 +1,3 @@
+rtl/hbl_pkg.sv
+rtl/hbl_scrambler_lfsr.sv
+dv/scrambler/tb_scrambler_lfsr.sv
