@@ -6,7 +6,11 @@ module hbl_reset_sync #(
     output logic rst_sync_n
 );
 
+  // the released reset also disables assertions (disable iff), which lint
+  // counts as a synchronous use of an asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage;
+  /* verilator lint_on SYNCASYNCNET */
 
   // asserted at once with rst_n, released on the STAGES-th clock edge after it
   always_ff @(posedge clk or negedge rst_n) begin
