@@ -1,0 +1,1092 @@
+module tb_regs;
+
+  import hbl_regs_pkg::*;
+
+  localparam hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64;
+
+  localparam int PCLK_HALF = 5000;
+  localparam int PCLK_PERIOD = 2 * PCLK_HALF;
+  localparam int TIMEOUT_CYCLES = 64;
+  localparam int ACCESS_LIMIT = 100;
+  localparam int QUIET_CYCLES = 8;
+  localparam int SLOW_SETTLE_CYCLES = 200;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+
+  // line clock half periods in ps
+  localparam int HALF_155 = 3215;
+  localparam int HALF_311 = 1608;
+  localparam int HALF_20 = 25_000;
+  localparam int HALF_122 = 4100;
+  localparam int HALVES[4] = '{HALF_155, HALF_311, HALF_20, HALF_122};
+
+  // expected values written from the register tables
+  localparam data_t BUILD_EXPECTED = (32'(Cfg.max_grants) << 24) | (32'(Cfg.max_psync_dist) << 20)
+      | (32'(Cfg.profiles) << 16) | (32'(Cfg.max_eqd_frames) << 12)
+      | (32'(Cfg.mode == hbl_pkg::HBL_XGSPON) << 8) | 32'(Cfg.width);
+  localparam data_t SYNC_CTRL_MASK = 32'h0000_F771;
+  localparam irq_t IRQ_ALL = '1;
+
+  // clocks and resets
+
+  logic pclk;
+  logic clk_line;
+  int   line_half;
+  bit   line_stopped;
+  logic presetn;
+  logic line_reset_n;
+  logic rst_line_n;
+
+  initial begin
+    pclk = 1'b0;
+    forever #(PCLK_HALF) pclk = ~pclk;
+  end
+
+  // every delay in this testbench is positive
+  /* verilator lint_off ZERODLY */
+  initial begin
+    clk_line  = 1'b0;
+    line_half = HALF_311;
+    forever begin
+      #(line_half);
+      if (!line_stopped) clk_line = ~clk_line;
+    end
+  end
+
+  // the line reset reaches the block through the same kind of synchronizer
+  // as in the top level
+  hbl_reset_sync u_line_reset_sync (
+      .clk       (clk_line),
+      .rst_n     (line_reset_n),
+      .rst_sync_n(rst_line_n)
+  );
+
+  // device under test
+
+  logic                         [11:0] paddr;
+  logic                                psel;
+  logic                                penable;
+  logic                                pwrite;
+  logic                         [31:0] pwdata;
+  logic                         [ 3:0] pstrb;
+  logic                         [31:0] prdata;
+  logic                                pready;
+  logic                                pslverr;
+  logic                                irq;
+
+  hbl_pkg::hbl_sync_ctrl_t             sync_ctrl;
+  hbl_pkg::hbl_stats_ctrl_t            stats_ctrl;
+  logic                                snapshot;
+  hbl_pkg::hbl_sync_status_t           sync_status;
+  hbl_pkg::hbl_sync_event_t            sync_events;
+  hbl_pkg::hbl_psbd_status_t           psbd_status;
+  hbl_pkg::hbl_psbd_event_t            psbd_events;
+  hbl_pkg::hbl_delivery_event_t        delivery_events;
+  hbl_pkg::hbl_stats_counters_t        stats_counters;
+  hbl_pkg::hbl_stats_status_t          stats_status;
+  hbl_pkg::hbl_stats_event_t           stats_events;
+
+  hbl_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .pclk           (pclk),
+      .presetn        (presetn),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .clk_line       (clk_line),
+      .rst_line_n     (rst_line_n),
+      .sync_ctrl      (sync_ctrl),
+      .stats_ctrl     (stats_ctrl),
+      .snapshot       (snapshot),
+      .sync_status    (sync_status),
+      .sync_events    (sync_events),
+      .psbd_status    (psbd_status),
+      .psbd_events    (psbd_events),
+      .delivery_events(delivery_events),
+      .stats_counters (stats_counters),
+      .stats_status   (stats_status),
+      .stats_events   (stats_events)
+  );
+
+  // failure reporting
+
+  function automatic void fail(string message);
+    $display("%0t FAIL %s", $time, message);
+    $fatal(1, "tb_regs failed");
+  endfunction
+
+  // watchdog
+
+  longint pclk_cycles;
+
+  initial begin
+    pclk_cycles = 0;
+    forever begin
+      @(posedge pclk);
+      pclk_cycles++;
+      if (pclk_cycles > WATCHDOG_CYCLES) fail("watchdog expired");
+    end
+  end
+
+  // reset edges seen by the block
+
+  longint line_reset_fall;
+  longint line_reset_rise;
+  longint irq_line_change;
+  longint apb_reset_rise;
+
+  initial
+    forever begin
+      @(rst_line_n);
+      if (rst_line_n) line_reset_rise = $time;
+      else line_reset_fall = $time;
+    end
+
+  initial
+    forever begin
+      @(posedge presetn);
+      apb_reset_rise = $time;
+    end
+
+  // status and event stimulus
+
+  bit powered;
+  int event_percent;
+  int status_percent;
+
+  function automatic logic [31:0] random_word();
+    return $urandom();
+  endfunction
+
+  task automatic randomize_status();
+    hbl_pkg::hbl_stats_counters_t counters;
+    sync_status.state <= hbl_pkg::hbl_sync_state_e'($urandom_range(0, 2));
+    sync_status.los <= 1'($urandom());
+    sync_status.bit_offset <= 6'($urandom());
+    psbd_status.last_sfc <= {19'($urandom()), random_word()};
+    psbd_status.ponid <= {19'($urandom()), random_word()};
+    psbd_status.ponid_known <= 1'($urandom());
+    for (int i = 0; i < $bits(counters) / 32; i++) counters[32*i+:32] = random_word();
+    stats_counters  <= counters;
+    stats_status.sf <= 1'($urandom());
+    stats_status.sd <= 1'($urandom());
+  endtask
+
+  function automatic irq_t event_vector();
+    irq_t vector;
+    vector                      = '0;
+    vector[IRQ_SYNC_GAINED]     = sync_events.sync_gained;
+    vector[IRQ_FRAME_LOST]      = sync_events.frame_lost;
+    vector[IRQ_SIGNAL_LOST]     = sync_events.signal_lost;
+    vector[IRQ_PSYNC_MISSED]    = sync_events.psync_missed;
+    vector[IRQ_SFC_HEC_FAIL]    = psbd_events.sfc_hec_fail;
+    vector[IRQ_SFC_JUMP]        = psbd_events.sfc_jump;
+    vector[IRQ_PONID_HEC_FAIL]  = psbd_events.ponid_hec_fail;
+    vector[IRQ_PONID_CHANGE]    = psbd_events.ponid_change;
+    vector[IRQ_FRAME_TRUNCATED] = delivery_events.frame_truncated;
+    vector[IRQ_UNCORRECTABLE]   = delivery_events.uncorrectable;
+    vector[IRQ_SF_SET]          = stats_events.sf_set;
+    vector[IRQ_SF_CLEAR]        = stats_events.sf_clear;
+    vector[IRQ_SD_SET]          = stats_events.sd_set;
+    vector[IRQ_SD_CLEAR]        = stats_events.sd_clear;
+    vector[IRQ_INTERVAL_DONE]   = stats_events.interval_done;
+    return vector;
+  endfunction
+
+  // forced_events fire around the cycle in which the line side applies an
+  // access, pulse_events once at the next line clock edge
+  irq_t forced_events;
+  irq_t pulse_events;
+
+  task automatic drive_events(irq_t vector);
+    sync_events.sync_gained         <= vector[IRQ_SYNC_GAINED];
+    sync_events.frame_lost          <= vector[IRQ_FRAME_LOST];
+    sync_events.signal_lost         <= vector[IRQ_SIGNAL_LOST];
+    sync_events.psync_missed        <= vector[IRQ_PSYNC_MISSED];
+    psbd_events.sfc_hec_fail        <= vector[IRQ_SFC_HEC_FAIL];
+    psbd_events.sfc_jump            <= vector[IRQ_SFC_JUMP];
+    psbd_events.ponid_hec_fail      <= vector[IRQ_PONID_HEC_FAIL];
+    psbd_events.ponid_change        <= vector[IRQ_PONID_CHANGE];
+    delivery_events.frame_truncated <= vector[IRQ_FRAME_TRUNCATED];
+    delivery_events.uncorrectable   <= vector[IRQ_UNCORRECTABLE];
+    stats_events.sf_set             <= vector[IRQ_SF_SET];
+    stats_events.sf_clear           <= vector[IRQ_SF_CLEAR];
+    stats_events.sd_set             <= vector[IRQ_SD_SET];
+    stats_events.sd_clear           <= vector[IRQ_SD_CLEAR];
+    stats_events.interval_done      <= vector[IRQ_INTERVAL_DONE];
+    // the frame counts are not interrupts, so toggle them freely
+    delivery_events.frame_delivered <= 1'($urandom());
+    delivery_events.frame_discarded <= 1'($urandom());
+  endtask
+
+  // status changes only while no read is inside the line side
+  initial begin
+    drive_events('0);
+    randomize_status();
+    forever begin
+      irq_t vector;
+      @(posedge clk_line);
+      vector = '0;
+      for (int i = 0; i < IRQ_BITS; i++) begin
+        if ($urandom_range(0, 999) < event_percent * 10 / IRQ_BITS) vector[i] = 1'b1;
+      end
+      // from the cycle before the take to the cycle of the write, so one of
+      // them meets the clear at the status register
+      if (dut.u_line.take || dut.u_line.access_valid || (dut.u_line.armed && !dut.u_line.req
+          && dut.u_line.u_request_sync.stage[0][0])) begin
+        vector |= forced_events;
+      end
+      vector |= pulse_events;
+      pulse_events = '0;
+      drive_events(vector);
+      if (!dut.u_line.req && $urandom_range(0, 99) < status_percent) randomize_status();
+    end
+  end
+
+  // register model
+
+  data_t m_sync_ctrl;
+  data_t m_los_ctrl;
+  data_t m_ber_interval;
+  data_t m_sf_set;
+  data_t m_sf_clear;
+  data_t m_sd_set;
+  data_t m_sd_clear;
+  irq_t  m_irq_enable;
+  irq_t  m_irq_status;
+  irq_t  m_events_q;
+  bit    m_irq_line;
+  logic [HI_BITS-1:0] m_sfc_high;
+  logic [HI_BITS-1:0] m_ponid_high;
+  bit    m_ponid_known;
+  bit    m_snapshot_due;
+  int    snapshot_pulses;
+  bit    m_timeout;
+
+  function automatic void model_line_reset();
+    m_sync_ctrl    = SYNC_CTRL_RESET;
+    m_los_ctrl     = LOS_CTRL_RESET;
+    m_ber_interval = BER_INTERVAL_RESET;
+    m_sf_set       = SF_SET_RESET;
+    m_sf_clear     = SF_CLEAR_RESET;
+    m_sd_set       = SD_SET_RESET;
+    m_sd_clear     = SD_CLEAR_RESET;
+    m_irq_enable   = '0;
+    m_irq_status   = '0;
+    m_events_q     = '0;
+    m_sfc_high     = '0;
+    m_ponid_high   = '0;
+    m_ponid_known  = 1'b0;
+    m_snapshot_due = 1'b0;
+    if (m_irq_line) irq_line_change = $time;
+    m_irq_line = 1'b0;
+  endfunction
+
+  function automatic data_t clip_sync_ctrl(data_t value);
+    data_t result;
+    result = value & SYNC_CTRL_MASK;
+    if (value[6:4] > 3'(Cfg.max_psync_dist)) result[6:4] = 3'(Cfg.max_psync_dist);
+    return result;
+  endfunction
+
+  function automatic irq_t model_write(addr_t addr, data_t data);
+    irq_t clear;
+    clear = '0;
+    case (addr)
+      REG_SYNC_CTRL:    m_sync_ctrl = clip_sync_ctrl(data);
+      REG_LOS_CTRL:     m_los_ctrl = data & 32'hFFFF;
+      REG_BER_INTERVAL: m_ber_interval = data & 32'hFFFF;
+      REG_SF_SET:       m_sf_set = data;
+      REG_SF_CLEAR:     m_sf_clear = data;
+      REG_SD_SET:       m_sd_set = data;
+      REG_SD_CLEAR:     m_sd_clear = data;
+      REG_IRQ_ENABLE:   m_irq_enable = data[IRQ_BITS-1:0];
+      REG_IRQ_STATUS:   clear = data[IRQ_BITS-1:0];
+      REG_SNAPSHOT:     m_snapshot_due = data[0];
+      default:          ;
+    endcase
+    return clear;
+  endfunction
+
+  function automatic data_t model_read(addr_t addr);
+    data_t value;
+    value = '0;
+    case (addr)
+      REG_SYNC_CTRL: value = m_sync_ctrl;
+      REG_LOS_CTRL: value = m_los_ctrl;
+      REG_SYNC_STATUS:
+      value = {18'd0, sync_status.bit_offset, 3'd0, sync_status.los, 2'd0, sync_status.state};
+      REG_SFC_LO: begin
+        value      = psbd_status.last_sfc[31:0];
+        m_sfc_high = psbd_status.last_sfc[50:32];
+      end
+      REG_SFC_HI: value = 32'(m_sfc_high);
+      REG_PONID_LO: begin
+        value         = psbd_status.ponid[31:0];
+        m_ponid_high  = psbd_status.ponid[50:32];
+        m_ponid_known = psbd_status.ponid_known;
+      end
+      REG_PONID_HI: value = {m_ponid_known, 12'd0, m_ponid_high};
+      REG_IRQ_STATUS: value = 32'(m_irq_status);
+      REG_IRQ_ENABLE: value = 32'(m_irq_enable);
+      REG_BER_INTERVAL: value = m_ber_interval;
+      REG_SF_SET: value = m_sf_set;
+      REG_SF_CLEAR: value = m_sf_clear;
+      REG_SD_SET: value = m_sd_set;
+      REG_SD_CLEAR: value = m_sd_clear;
+      REG_STATS_STATUS: value = {30'd0, stats_status.sd, stats_status.sf};
+      REG_CORRECTED_SYMBOLS: value = stats_counters.corrected_symbols;
+      REG_CORRECTED_BITS: value = stats_counters.corrected_bits;
+      REG_UNCORRECTABLE_CWS: value = stats_counters.uncorrectable_cws;
+      REG_FRAMES_DELIVERED: value = stats_counters.frames_delivered;
+      REG_FRAMES_DISCARDED: value = stats_counters.frames_discarded;
+      REG_FRAMES_TRUNCATED: value = stats_counters.frames_truncated;
+      REG_PSYNC_MISSED: value = stats_counters.psync_missed;
+      REG_SFC_HEC_FAILS: value = stats_counters.sfc_hec_fails;
+      REG_PONID_HEC_FAILS: value = stats_counters.ponid_hec_fails;
+      REG_SFC_JUMPS: value = stats_counters.sfc_jumps;
+      REG_BER_LAST: value = stats_counters.ber_last;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // accesses that may reach the line side
+
+  typedef struct {
+    int    id;
+    bit    write;
+    addr_t addr;
+    data_t data;
+    bit    open;
+    int    applied;
+    data_t expected;
+  } entry_t;
+
+  entry_t entries [$];
+  int     strobes;
+
+  function automatic void close_entries();
+    foreach (entries[i]) entries[i].open = 1'b0;
+  endfunction
+
+  function automatic int find_entry(int id);
+    foreach (entries[i]) if (entries[i].id == id) return i;
+    return -1;
+  endfunction
+
+  // a strobe must belong to exactly one open access that has not been applied
+  function automatic irq_t apply_strobe(bit write, addr_t addr, data_t data);
+    int   found;
+    irq_t clear;
+    found = -1;
+    clear = '0;
+    for (int i = entries.size() - 1; i >= 0; i--) begin
+      if (entries[i].open && entries[i].applied == 0 && entries[i].write == write
+          && entries[i].addr == addr && (!write || entries[i].data == data)) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "line side applied %s 0x%03h data 0x%08h that is duplicated or unknown",
+           write ? "write" : "read",
+           addr,
+           data
+           ));
+    end
+    entries[found].applied++;
+    strobes++;
+    if (write) clear = model_write(addr, data);
+    else entries[found].expected = model_read(addr);
+    return clear;
+  endfunction
+
+  // line-domain monitor; it samples every signal before the clock edge
+  initial
+    forever begin
+      @(posedge clk_line or negedge rst_line_n);
+      if (!powered) begin
+        // before the first reset edge
+      end else if (!rst_line_n) begin
+        model_line_reset();
+        close_entries();
+      end else begin
+        irq_t clear;
+        bit   irq_next;
+        clear    = '0;
+        irq_next = |(m_irq_status & m_irq_enable);
+
+        if (sync_ctrl != {
+            m_sync_ctrl[0], m_sync_ctrl[6:4], m_sync_ctrl[10:8], m_sync_ctrl[15:12], m_los_ctrl[15:0]
+          }) begin
+          fail("sync_ctrl differs from the model");
+        end
+        if (stats_ctrl != {m_ber_interval[15:0], m_sf_set, m_sf_clear, m_sd_set, m_sd_clear}) begin
+          fail("stats_ctrl differs from the model");
+        end
+        if (snapshot !== m_snapshot_due) fail("snapshot pulse differs from the model");
+        if (snapshot) snapshot_pulses++;
+        m_snapshot_due = 1'b0;
+
+        if (dut.u_line.access_valid) begin
+          clear = apply_strobe(dut.u_line.access.write, addr_of(dut.u_line.access.word),
+                               dut.u_line.access.wdata);
+        end
+
+        m_irq_status = (m_irq_status & ~clear) | m_events_q;
+        m_events_q   = event_vector();
+        if (irq_next != m_irq_line) irq_line_change = $time;
+        m_irq_line = irq_next;
+      end
+    end
+
+  // irq checks in the APB domain
+
+  initial
+    forever begin
+      @(posedge pclk);
+      if (!powered) begin
+        // before the first reset edge
+      end else if (!presetn || !rst_line_n) begin
+        if (irq !== 1'b0) fail("irq high during a reset");
+      end else if ($time - irq_line_change > 4 * PCLK_PERIOD + 2 * line_half
+                 && $time - line_reset_rise > 4 * PCLK_PERIOD
+                 && $time - apb_reset_rise > 4 * PCLK_PERIOD) begin
+        if (irq !== m_irq_line) fail("irq differs from the model");
+      end
+    end
+
+  // APB master
+
+  typedef enum {
+    RESULT_OK,
+    RESULT_ERROR,
+    RESULT_ABORTED
+  } result_e;
+
+  bit apb_abort;
+
+  // inputs change one step after the clock edge, outputs are sampled at it
+  task automatic apb_transfer(input bit write, input addr_t addr, input data_t data,
+                              input logic [3:0] strb, output result_e result, output data_t rdata,
+                              output int cycles);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    rdata   = '0;
+    cycles  = 0;
+    result  = RESULT_ABORTED;
+    @(posedge pclk);
+    if (!apb_abort) begin
+      #1;
+      penable = 1'b1;
+      forever begin
+        @(posedge pclk);
+        if (apb_abort) break;
+        cycles++;
+        if (pready) begin
+          rdata  = prdata;
+          result = pslverr ? RESULT_ERROR : RESULT_OK;
+          break;
+        end
+        if (cycles > ACCESS_LIMIT) fail($sformatf("access to 0x%03h hung", addr));
+      end
+    end
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // access with checks
+
+  typedef enum {
+    EXPECT_OK,
+    EXPECT_ANY
+  } expect_e;
+
+  int      next_id;
+  int      count_ok;
+  int      count_error;
+  int      count_aborted;
+  int      count_timeout;
+  int      max_cycles;
+  result_e last_result;
+  data_t   last_rdata;
+  int      last_cycles;
+
+  // the wait can begin while the APB side is still leaving its reset
+  function automatic bit timed_out(int cycles);
+    return cycles >= TIMEOUT_CYCLES && cycles <= TIMEOUT_CYCLES + 3;
+  endfunction
+
+  function automatic bit line_quiet(longint since);
+    return rst_line_n && (since - line_reset_rise > QUIET_CYCLES * PCLK_PERIOD);
+  endfunction
+
+  typedef struct {
+    bit         write;
+    addr_t      addr;
+    data_t      data;
+    logic [3:0] strb;
+    expect_e    expectation;
+  } command_t;
+
+  command_t command;
+  bit       command_valid;
+
+  // the checking body runs in one driver process, which keeps the generated
+  // simulation model small
+  initial begin
+    command_valid = 1'b0;
+    forever begin
+      wait (command_valid);
+      run_access(command.write, addr_t'({word_of(command.addr), 2'b00}), command.data, command.strb,
+                 command.expectation);
+      command_valid = 1'b0;
+    end
+  end
+
+  task automatic access (input bit write, input addr_t addr, input data_t data,
+                         input logic [3:0] strb = 4'hF, input expect_e expectation = EXPECT_OK);
+    command       = '{write, addr, data, strb, expectation};
+    command_valid = 1'b1;
+    wait (!command_valid);
+  endtask
+
+  task automatic run_access(input bit write, input addr_t addr, input data_t data,
+                            input logic [3:0] strb, input expect_e expectation);
+    int      id;
+    int      index;
+    bit      line_register;
+    bit      apb_register;
+    bit      strobe_ok;
+    bit      reset_before;
+    bit      quiet_start;
+    longint  start;
+    result_e result;
+    data_t   rdata;
+    int      cycles;
+
+    id            = next_id++;
+    line_register = is_line_register(word_of(addr));
+    apb_register  = is_apb_register(word_of(addr));
+    strobe_ok     = !write || strb == 4'hF;
+    start         = $time;
+    reset_before  = !rst_line_n;
+    quiet_start   = line_quiet(start);
+
+    if (line_register && strobe_ok) begin
+      entries.push_back('{id, write, addr, data, 1'b1, 0, '0});
+      if (entries.size() > 8) entries.pop_front();
+    end
+
+    apb_transfer(write, addr, data, strb, result, rdata, cycles);
+    last_result = result;
+    last_rdata  = rdata;
+    last_cycles = cycles;
+    index       = find_entry(id);
+
+    case (result)
+      RESULT_ABORTED: count_aborted++;
+      RESULT_OK:      count_ok++;
+      default:        count_error++;
+    endcase
+    if (result == RESULT_ABORTED) return;
+
+    if (result == RESULT_ERROR && rdata != 0) fail("error response with read data");
+
+    if (!strobe_ok || !(line_register || apb_register)) begin
+      if (result != RESULT_ERROR || cycles != 1)
+        fail($sformatf("0x%03h not refused at once", addr));
+      return;
+    end
+
+    if (apb_register) begin
+      if (result != RESULT_OK || cycles != 1) fail($sformatf("APB register 0x%03h failed", addr));
+      if (!write) begin
+        case (addr)
+          REG_ID: if (rdata != ID_VALUE) fail("ID");
+          REG_BUILD: if (rdata != BUILD_EXPECTED) fail($sformatf("BUILD 0x%08h", rdata));
+          default: begin
+            if (rdata[31:3] != 0) fail("CDC_STATUS unused bits");
+            if (rdata[CDC_TIMEOUT_BIT] != m_timeout) fail("CDC_STATUS.timeout");
+            if (!rst_line_n && !rdata[CDC_LINE_RESET_BIT]) fail("CDC_STATUS.line_reset low");
+            if (line_quiet(start) && rdata[CDC_LINE_RESET_BIT]) fail("CDC_STATUS.line_reset high");
+          end
+        endcase
+      end else if (addr == REG_CDC_STATUS && data[CDC_TIMEOUT_BIT]) begin
+        m_timeout = 1'b0;
+      end
+      return;
+    end
+
+    // line-domain register
+    if (reset_before && !rst_line_n) begin
+      if (result != RESULT_ERROR || cycles != 1) fail("access during line reset not refused");
+    end
+
+    if (result == RESULT_OK) begin
+      if (index < 0 || entries[index].applied != 1)
+        fail($sformatf("0x%03h not applied once", addr));
+      if (!write && rdata != entries[index].expected) begin
+        fail($sformatf("read 0x%03h gave 0x%08h, model 0x%08h", addr, rdata, entries[index].expected
+             ));
+      end
+      if (cycles >= TIMEOUT_CYCLES) fail("access longer than the timeout");
+      if (cycles > max_cycles) max_cycles = cycles;
+      // nothing older can be applied once an access has completed
+      for (int i = 0; i < index; i++) entries[i].open = 1'b0;
+      entries[index].open = 1'b0;
+      return;
+    end
+
+    if (timed_out(cycles) && rst_line_n) begin
+      count_timeout++;
+      m_timeout = 1'b1;
+      if (expectation == EXPECT_OK) begin
+        fail($sformatf("0x%03h timed out, line reset released at %0t", addr, line_reset_rise));
+      end
+      return;
+    end
+
+    if (expectation == EXPECT_OK && quiet_start && line_quiet($time)) begin
+      fail($sformatf("0x%03h refused with the line domain running", addr));
+    end
+    // an access refused without a line reset on its way never takes effect
+    if (rst_line_n && line_reset_fall < start - longint'(PCLK_PERIOD)) begin
+      if (index >= 0 && entries[index].applied != 0) fail("refused access was applied");
+      if (index >= 0) entries[index].open = 1'b0;
+    end
+  endtask
+
+  // random access mix
+
+  addr_t line_addresses[$] = '{
+      REG_SYNC_CTRL,
+      REG_LOS_CTRL,
+      REG_SYNC_STATUS,
+      REG_SFC_LO,
+      REG_SFC_HI,
+      REG_PONID_LO,
+      REG_PONID_HI,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_BER_INTERVAL,
+      REG_SF_SET,
+      REG_SF_CLEAR,
+      REG_SD_SET,
+      REG_SD_CLEAR,
+      REG_STATS_STATUS,
+      REG_SNAPSHOT,
+      REG_CORRECTED_SYMBOLS,
+      REG_CORRECTED_BITS,
+      REG_UNCORRECTABLE_CWS,
+      REG_FRAMES_DELIVERED,
+      REG_FRAMES_DISCARDED,
+      REG_FRAMES_TRUNCATED,
+      REG_PSYNC_MISSED,
+      REG_SFC_HEC_FAILS,
+      REG_PONID_HEC_FAILS,
+      REG_SFC_JUMPS,
+      REG_BER_LAST
+  };
+
+  function automatic addr_t unmapped_address();
+    addr_t addr;
+    do
+    addr = 12'($urandom());
+    while (is_line_register(
+        word_of(addr)
+    ) || is_apb_register(
+        word_of(addr)
+    ));
+    return addr;
+  endfunction
+
+  task automatic random_access(input expect_e expectation = EXPECT_OK);
+    int    pick;
+    bit    write;
+    addr_t addr;
+    data_t data;
+    logic [3:0] strb;
+
+    pick  = $urandom_range(0, 99);
+    write = 1'($urandom());
+    data  = random_word();
+    strb  = 4'hF;
+    if (pick < 75) begin
+      addr = line_addresses[$urandom_range(0, line_addresses.size()-1)];
+      if (addr == REG_IRQ_STATUS && $urandom_range(0, 1) == 1) data = data & random_word();
+    end else if (pick < 85) begin
+      addr = 12'(4 * $urandom_range(0, 2));
+      if (addr == REG_CDC_STATUS && write) data[CDC_TIMEOUT_BIT] = 1'($urandom());
+    end else if (pick < 93) begin
+      addr = unmapped_address();
+    end else begin
+      addr  = line_addresses[$urandom_range(0, line_addresses.size()-1)];
+      write = 1'b1;
+      strb  = 4'($urandom_range(0, 14));
+    end
+    access (write, addr, data, strb, expectation);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge pclk);
+  endtask
+
+  task automatic read_check(addr_t addr, data_t expected);
+    access (1'b0, addr, '0);
+    if (last_rdata != expected)
+      fail($sformatf("0x%03h read 0x%08h, expected 0x%08h", addr, last_rdata, expected));
+  endtask
+
+  task automatic read_all();
+    foreach (line_addresses[i]) access (1'b0, line_addresses[i], '0);
+  endtask
+
+  // line clock
+
+  task automatic set_line_clock(int half);
+    if (max_cycles > 0) $display("%0t longest line access %0d cycles", $time, max_cycles);
+    max_cycles = 0;
+    line_half  = half;
+    idle(4);
+    $display("%0t line clock half period %0d ps", $time, half);
+  endtask
+
+  // line reset, raw input of the synchronizer
+
+  task automatic pulse_line_reset(int duration);
+    line_reset_n = 1'b0;
+    #(duration);
+    line_reset_n = 1'b1;
+  endtask
+
+  task automatic pulse_apb_reset(int duration);
+    presetn   = 1'b0;
+    apb_abort = 1'b1;
+    m_timeout = 1'b0;
+    #(duration);
+    presetn = 1'b1;
+  endtask
+
+  // phases
+
+  task automatic check_reset_values();
+    read_check(REG_SYNC_CTRL, clip_sync_ctrl(SYNC_CTRL_RESET));
+    read_check(REG_LOS_CTRL, LOS_CTRL_RESET);
+    read_check(REG_BER_INTERVAL, BER_INTERVAL_RESET);
+    read_check(REG_SF_SET, SF_SET_RESET);
+    read_check(REG_SF_CLEAR, SF_CLEAR_RESET);
+    read_check(REG_SD_SET, SD_SET_RESET);
+    read_check(REG_SD_CLEAR, SD_CLEAR_RESET);
+    read_check(REG_IRQ_ENABLE, 0);
+    read_check(REG_SFC_HI, 0);
+    read_check(REG_PONID_HI, 0);
+    read_check(REG_SNAPSHOT, 0);
+    read_check(REG_ID, ID_VALUE);
+    read_check(REG_BUILD, BUILD_EXPECTED);
+  endtask
+
+  task automatic directed_fields();
+    // psync distance clipping and unused bits
+    for (int distance = 0; distance < 8; distance++) begin
+      access (1'b1, REG_SYNC_CTRL, 32'hFFFF_0000 | 32'(distance << 4) | 32'h0000_8A01);
+      read_check(REG_SYNC_CTRL, clip_sync_ctrl(32'(distance << 4) | 32'h0000_8A01));
+    end
+    access (1'b1, REG_LOS_CTRL, 32'hDEAD_BEEF);
+    read_check(REG_LOS_CTRL, 32'h0000_BEEF);
+    // read-only registers ignore writes
+    access (1'b1, REG_SYNC_STATUS, 32'hFFFF_FFFF);
+    access (1'b1, REG_BER_LAST, 32'hFFFF_FFFF);
+    access (1'b1, REG_ID, 32'h0);
+    read_check(REG_ID, ID_VALUE);
+    access (1'b1, REG_BUILD, 32'h0);
+    read_check(REG_BUILD, BUILD_EXPECTED);
+    // strobes and unmapped addresses
+    access (1'b1, REG_SF_SET, 32'h1234_5678, 4'h7);
+    read_check(REG_SF_SET, m_sf_set);
+    access (1'b1, REG_CDC_STATUS, 32'hFFFF_FFFF, 4'hE);
+    access (1'b0, 12'h00C, '0);
+    access (1'b0, 12'h10C, '0);
+    access (1'b0, 12'h1AC, '0);
+    access (1'b0, 12'hFFC, '0);
+    // snapshot pulses
+    snapshot_pulses = 0;
+    access (1'b1, REG_SNAPSHOT, 32'h1);
+    access (1'b1, REG_SNAPSHOT, 32'h2);
+    access (1'b1, REG_SNAPSHOT, 32'hFFFF_FFFF);
+    idle(4);
+    if (snapshot_pulses != 2) fail("snapshot pulse count");
+    // split reads capture the upper bits
+    access (1'b0, REG_SFC_LO, '0);
+    access (1'b0, REG_SFC_HI, '0);
+    access (1'b0, REG_PONID_LO, '0);
+    access (1'b0, REG_PONID_HI, '0);
+  endtask
+
+  task automatic random_phase(int count);
+    for (int i = 0; i < count; i++) begin
+      random_access();
+      idle($urandom_range(0, 3));
+    end
+  endtask
+
+  task automatic settle_irq();
+    repeat (4) @(posedge clk_line);
+    idle(4);
+  endtask
+
+  // an event forced in the same line cycle as the clearing write
+  task automatic irq_race_phase(int count);
+    int saved_percent;
+    saved_percent = event_percent;
+    event_percent = 0;
+    access (1'b1, REG_IRQ_ENABLE, 32'(IRQ_ALL));
+    for (int i = 0; i < count; i++) begin
+      logic [$clog2(IRQ_BITS)-1:0] race_bit;
+      race_bit = $clog2(IRQ_BITS)'($urandom_range(0, IRQ_BITS - 1));
+      forced_events = '0;
+      forced_events[race_bit] = 1'b1;
+      // raise the bit first, then clear it while the event repeats
+      access (1'b0, REG_IRQ_STATUS, '0);
+      @(posedge clk_line);
+      access (1'b1, REG_IRQ_STATUS, 32'(IRQ_ALL));
+      forced_events = '0;
+      access (1'b0, REG_IRQ_STATUS, '0);
+      if (!last_rdata[5'(race_bit)]) fail("event in the clearing cycle was lost");
+      access (1'b1, REG_IRQ_STATUS, 32'(IRQ_ALL));
+      access (1'b0, REG_IRQ_STATUS, '0);
+      if (last_rdata != 0) fail("IRQ_STATUS not cleared");
+      settle_irq();
+      if (irq !== 1'b0) fail("irq high with no status");
+    end
+    event_percent = saved_percent;
+    // enable one bit and fire it
+    access (1'b1, REG_IRQ_ENABLE, 32'h1 << IRQ_INTERVAL_DONE);
+    pulse_events[IRQ_INTERVAL_DONE] = 1'b1;
+    settle_irq();
+    if (irq !== 1'b1) fail("irq did not follow an enabled event");
+    access (1'b1, REG_IRQ_ENABLE, 32'h0);
+    settle_irq();
+    if (irq !== 1'b0) fail("irq did not fall with its enable");
+  endtask
+
+  task automatic line_reset_phase(int count);
+    for (int i = 0; i < count; i++) begin
+      int delay;
+      int duration;
+      delay    = $urandom_range(0, 40 * PCLK_PERIOD);
+      duration = $urandom_range(100, 300_000);
+      fork
+        random_access(EXPECT_ANY);
+        begin
+          #(delay);
+          pulse_line_reset(duration);
+        end
+      join
+      // an access in the first cycle after the reset ends
+      wait (rst_line_n);
+      @(posedge pclk);
+      random_access(EXPECT_ANY);
+      idle($urandom_range(0, 12));
+      random_access(EXPECT_ANY);
+      idle(QUIET_CYCLES + 1);
+      random_access();
+      if ($urandom_range(0, 3) == 0) read_all();
+    end
+    // refused during a long reset
+    line_reset_n = 1'b0;
+    idle(2);
+    for (int i = 0; i < 10; i++) random_access(EXPECT_ANY);
+    access (1'b0, REG_CDC_STATUS, '0);
+    if (!last_rdata[CDC_LINE_RESET_BIT]) fail("CDC_STATUS.line_reset not set");
+    line_reset_n = 1'b1;
+    wait (rst_line_n);
+    idle(QUIET_CYCLES + 1);
+    check_reset_values();
+  endtask
+
+  task automatic apb_reset_phase(int count, expect_e after_reset);
+    for (int i = 0; i < count; i++) begin
+      int delay;
+      int duration;
+      delay    = $urandom_range(0, 40 * PCLK_PERIOD);
+      duration = $urandom_range(100, 50_000);
+      fork
+        random_access(EXPECT_ANY);
+        begin
+          #(delay);
+          pulse_apb_reset(duration);
+        end
+      join
+      wait (presetn);
+      apb_abort = 1'b0;
+      // the first access after the reset must not be disturbed
+      @(posedge pclk);
+      random_access(after_reset);
+      // a slow line clock may still be settling, so give it time
+      if (after_reset == EXPECT_ANY) begin
+        idle(SLOW_SETTLE_CYCLES);
+        wait_pending_clear();
+        access (1'b1, REG_CDC_STATUS, 32'h2);
+      end
+      random_access();
+    end
+  endtask
+
+  task automatic wait_pending_clear();
+    for (int i = 0; i < 1000; i++) begin
+      access (1'b0, REG_CDC_STATUS, '0);
+      if (!last_rdata[CDC_PENDING_BIT]) return;
+      idle(10);
+    end
+    fail("pending never cleared");
+  endtask
+
+  task automatic stopped_clock_phase();
+    data_t data;
+    // a write that times out and is applied once the clock resumes
+    line_stopped = 1'b1;
+    idle(2);
+    data = random_word();
+    access (1'b1, REG_SF_CLEAR, data, 4'hF, EXPECT_ANY);
+    if (last_result != RESULT_ERROR || last_cycles != TIMEOUT_CYCLES) fail("no timeout");
+    access (1'b0, REG_CDC_STATUS, '0);
+    if (last_rdata[2:0] != 3'b110) fail($sformatf("CDC_STATUS 0x%0h after timeout", last_rdata));
+    access (1'b0, REG_SF_SET, '0, 4'hF, EXPECT_ANY);
+    if (last_result != RESULT_ERROR || last_cycles != 1) fail("pending access not refused");
+    access (1'b1, REG_CDC_STATUS, 32'h2);
+    access (1'b0, REG_CDC_STATUS, '0);
+    if (last_rdata[2:0] != 3'b100) fail("timeout not cleared while pending");
+    idle($urandom_range(0, 200));
+    line_stopped = 1'b0;
+    wait_pending_clear();
+    read_check(REG_SF_CLEAR, data);
+
+    // stopped in mid-access at random points
+    for (int i = 0; i < 10; i++) begin
+      fork
+        random_access(EXPECT_ANY);
+        begin
+          #($urandom_range(0, 20 * PCLK_PERIOD));
+          line_stopped = 1'b1;
+        end
+      join
+      idle($urandom_range(0, 100));
+      line_stopped = 1'b0;
+      wait_pending_clear();
+      access (1'b1, REG_CDC_STATUS, 32'h2);
+      random_access();
+    end
+
+    // a line reset ends the pending access for good
+    line_stopped = 1'b1;
+    idle(2);
+    access (1'b1, REG_SD_CLEAR, random_word(), 4'hF, EXPECT_ANY);
+    if (last_cycles != TIMEOUT_CYCLES) fail("no timeout before the line reset");
+    line_reset_n = 1'b0;
+    idle(2);
+    access (1'b0, REG_CDC_STATUS, '0);
+    if (last_rdata[2:0] != 3'b011) fail($sformatf("CDC_STATUS 0x%0h in line reset", last_rdata));
+    access (1'b1, REG_CDC_STATUS, 32'h2);
+    line_stopped = 1'b0;
+    line_reset_n = 1'b1;
+    wait (rst_line_n);
+    idle(QUIET_CYCLES + 1);
+    check_reset_values();
+
+    // an APB reset while the line clock is stopped
+    line_stopped = 1'b1;
+    pulse_apb_reset(20_000);
+    apb_abort = 1'b0;
+    @(posedge pclk);
+    access (1'b1, REG_SD_SET, random_word(), 4'hF, EXPECT_ANY);
+    if (!timed_out(last_cycles)) fail("no timeout after an APB reset");
+    line_stopped = 1'b0;
+    wait_pending_clear();
+    access (1'b1, REG_CDC_STATUS, 32'h2);
+    random_phase(10);
+  endtask
+
+  // main sequence
+
+  initial begin
+    // a two-state simulator starts the reset synchronizers at random, so
+    // release them first to give every reset a real falling edge, with the
+    // checks off until then
+    $assertoff(0, dut);
+    presetn      = 1'b1;
+    line_reset_n = 1'b1;
+    #(3 * PCLK_PERIOD);
+    presetn         = 1'b0;
+    line_reset_n    = 1'b0;
+    line_stopped    = 1'b0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    pwrite          = 1'b0;
+    paddr           = '0;
+    pwdata          = '0;
+    pstrb           = '0;
+    apb_abort       = 1'b0;
+    event_percent   = 0;
+    status_percent  = 0;
+    forced_events   = '0;
+    pulse_events    = '0;
+    powered         = 1'b0;
+    line_reset_fall = 0;
+    line_reset_rise = 0;
+    apb_reset_rise  = 0;
+    irq_line_change = 0;
+    m_timeout       = 1'b0;
+    m_irq_line      = 1'b0;
+    next_id         = 0;
+    strobes         = 0;
+    model_line_reset();
+
+    #(PCLK_PERIOD);
+    powered = 1'b1;
+    $asserton(0, dut);
+    #(2 * PCLK_PERIOD + 1234);
+    presetn      = 1'b1;
+    line_reset_n = 1'b1;
+    idle(20);
+
+    check_reset_values();
+    directed_fields();
+
+    foreach (HALVES[r]) begin
+      set_line_clock(HALVES[r]);
+      event_percent  = 5;
+      status_percent = 20;
+      random_phase(300);
+      line_reset_phase(25);
+      apb_reset_phase(25, HALVES[r] > 12_500 ? EXPECT_ANY : EXPECT_OK);
+      irq_race_phase(10);
+    end
+
+    set_line_clock(HALF_155);
+    stopped_clock_phase();
+    set_line_clock(HALF_311);
+    stopped_clock_phase();
+
+    $display("%0d accesses: %0d ok, %0d error, %0d aborted, %0d timed out, %0d applied", next_id,
+             count_ok, count_error, count_aborted, count_timeout, strobes);
+    $display("PASS tb_regs");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,157 @@
+module hbl_regs #(
+    parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64
+) (
+    // APB domain
+    input  logic                                pclk,
+    // both resets are also sampled by the checks at the end of the module
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                presetn,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         [11:0] paddr,
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    input  logic                         [31:0] pwdata,
+    input  logic                         [ 3:0] pstrb,
+    output logic                         [31:0] prdata,
+    output logic                                pready,
+    output logic                                pslverr,
+    output logic                                irq,
+    // line domain
+    input  logic                                clk_line,
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                rst_line_n,
+    /* verilator lint_on SYNCASYNCNET */
+    output hbl_pkg::hbl_sync_ctrl_t             sync_ctrl,
+    output hbl_pkg::hbl_stats_ctrl_t            stats_ctrl,
+    output logic                                snapshot,
+    input  hbl_pkg::hbl_sync_status_t           sync_status,
+    input  hbl_pkg::hbl_sync_event_t            sync_events,
+    input  hbl_pkg::hbl_psbd_status_t           psbd_status,
+    input  hbl_pkg::hbl_psbd_event_t            psbd_events,
+    input  hbl_pkg::hbl_delivery_event_t        delivery_events,
+    input  hbl_pkg::hbl_stats_counters_t        stats_counters,
+    input  hbl_pkg::hbl_stats_status_t          stats_status,
+    input  hbl_pkg::hbl_stats_event_t           stats_events
+);
+
+  // APB-domain resets
+
+  // the line reset is seen in the APB domain at once and released on pclk,
+  // so an access is refused from the moment the line domain enters reset
+  logic apb_rst_n;
+  logic line_ready;
+  // also disables the handshake checks
+  /* verilator lint_off SYNCASYNCNET */
+  logic cdc_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  hbl_reset_sync u_apb_reset_sync (
+      .clk       (pclk),
+      .rst_n     (presetn),
+      .rst_sync_n(apb_rst_n)
+  );
+
+  hbl_reset_sync u_line_reset_sync (
+      .clk       (pclk),
+      .rst_n     (rst_line_n),
+      .rst_sync_n(line_ready)
+  );
+
+  assign cdc_rst_n = apb_rst_n && line_ready;
+
+  // APB slave
+
+  typedef hbl_regs_pkg::hbl_regs_req_t req_t;
+  typedef hbl_regs_pkg::hbl_regs_rsp_t rsp_t;
+
+  logic cdc_req;
+  req_t cdc_req_data;
+  logic cdc_ack;
+  rsp_t cdc_rsp;
+  logic cdc_beat;
+
+  hbl_regs_apb #(
+      .Cfg  (Cfg),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_apb (
+      .pclk        (pclk),
+      .rst_n       (apb_rst_n),
+      .cdc_rst_n   (cdc_rst_n),
+      .line_ready  (line_ready),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .cdc_req     (cdc_req),
+      .cdc_req_data(cdc_req_data),
+      .cdc_ack     (cdc_ack),
+      .cdc_rsp     (cdc_rsp),
+      .cdc_beat    (cdc_beat)
+  );
+
+  // line-domain register file
+
+  logic line_irq;
+
+  hbl_regs_line #(
+      .Cfg  (Cfg),
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_line (
+      .clk            (clk_line),
+      .rst_n          (rst_line_n),
+      .cdc_req        (cdc_req),
+      .cdc_req_data   (cdc_req_data),
+      .cdc_ack        (cdc_ack),
+      .cdc_rsp        (cdc_rsp),
+      .cdc_beat       (cdc_beat),
+      .irq            (line_irq),
+      .sync_ctrl      (sync_ctrl),
+      .stats_ctrl     (stats_ctrl),
+      .snapshot       (snapshot),
+      .sync_status    (sync_status),
+      .sync_events    (sync_events),
+      .psbd_status    (psbd_status),
+      .psbd_events    (psbd_events),
+      .delivery_events(delivery_events),
+      .stats_counters (stats_counters),
+      .stats_status   (stats_status),
+      .stats_events   (stats_events)
+  );
+
+  // interrupt
+
+  // cleared by either reset at once, so irq is low while presetn is low and
+  // while the line domain is in reset
+  hbl_sync #(
+      .WIDTH(1)
+  ) u_irq_sync (
+      .clk  (pclk),
+      .rst_n(cdc_rst_n),
+      .d    (line_irq),
+      .q    (irq)
+  );
+
+`ifndef SYNTHESIS
+  ap_irq_low_in_apb_reset :
+  assert property (@(posedge pclk) !presetn |-> !irq)
+  else $error("irq high while presetn is low");
+
+  ap_irq_low_in_line_reset :
+  assert property (@(posedge pclk) !rst_line_n |-> !irq)
+  else $error("irq high while the line domain is in reset");
+
+  ap_refused_in_line_reset :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      !line_ready && psel && penable && (paddr >= hbl_regs_pkg::REG_SYNC_CTRL) |-> pready && pslverr)
+  else $error("line-domain access not refused during line reset");
+`endif
+
+endmodule

@@ -1,0 +1,170 @@
+#ifndef HBL_ONU_PHY_REGS_H
+#define HBL_ONU_PHY_REGS_H
+
+/* register offsets */
+
+#define HBL_ID_OFFSET                 0x000u
+#define HBL_BUILD_OFFSET              0x004u
+#define HBL_CDC_STATUS_OFFSET         0x008u
+#define HBL_SYNC_CTRL_OFFSET          0x100u
+#define HBL_LOS_CTRL_OFFSET           0x104u
+#define HBL_SYNC_STATUS_OFFSET        0x108u
+#define HBL_SFC_LO_OFFSET             0x110u
+#define HBL_SFC_HI_OFFSET             0x114u
+#define HBL_PONID_LO_OFFSET           0x118u
+#define HBL_PONID_HI_OFFSET           0x11Cu
+#define HBL_IRQ_STATUS_OFFSET         0x120u
+#define HBL_IRQ_ENABLE_OFFSET         0x124u
+#define HBL_BER_INTERVAL_OFFSET       0x140u
+#define HBL_SF_SET_OFFSET             0x144u
+#define HBL_SF_CLEAR_OFFSET           0x148u
+#define HBL_SD_SET_OFFSET             0x14Cu
+#define HBL_SD_CLEAR_OFFSET           0x150u
+#define HBL_STATS_STATUS_OFFSET       0x154u
+#define HBL_SNAPSHOT_OFFSET           0x158u
+
+/* counters, values as of the last snapshot */
+
+#define HBL_CORRECTED_SYMBOLS_OFFSET  0x180u
+#define HBL_CORRECTED_BITS_OFFSET     0x184u
+#define HBL_UNCORRECTABLE_CWS_OFFSET  0x188u
+#define HBL_FRAMES_DELIVERED_OFFSET   0x18Cu
+#define HBL_FRAMES_DISCARDED_OFFSET   0x190u
+#define HBL_FRAMES_TRUNCATED_OFFSET   0x194u
+#define HBL_PSYNC_MISSED_OFFSET       0x198u
+#define HBL_SFC_HEC_FAILS_OFFSET      0x19Cu
+#define HBL_PONID_HEC_FAILS_OFFSET    0x1A0u
+#define HBL_SFC_JUMPS_OFFSET          0x1A4u
+#define HBL_BER_LAST_OFFSET           0x1A8u
+
+/* reset values */
+
+#define HBL_ID_VALUE                  0x48424C01u
+#define HBL_SYNC_CTRL_RESET           0x00003120u
+#define HBL_LOS_CTRL_RESET            0x00000040u
+#define HBL_BER_INTERVAL_RESET        0x00001F40u
+#define HBL_SF_SET_RESET              0xFFFFFFFFu
+#define HBL_SF_CLEAR_RESET            0x00000000u
+#define HBL_SD_SET_RESET              0xFFFFFFFFu
+#define HBL_SD_CLEAR_RESET            0x00000000u
+
+/* BUILD */
+
+#define HBL_BUILD_WIDTH_SHIFT         0u
+#define HBL_BUILD_WIDTH_MASK          0x000000FFu
+#define HBL_BUILD_XGSPON_SHIFT        8u
+#define HBL_BUILD_XGSPON_MASK         0x00000100u
+#define HBL_BUILD_MAX_EQD_FRAMES_SHIFT 12u
+#define HBL_BUILD_MAX_EQD_FRAMES_MASK 0x0000F000u
+#define HBL_BUILD_PROFILES_SHIFT      16u
+#define HBL_BUILD_PROFILES_MASK       0x000F0000u
+#define HBL_BUILD_MAX_PSYNC_DIST_SHIFT 20u
+#define HBL_BUILD_MAX_PSYNC_DIST_MASK 0x00700000u
+#define HBL_BUILD_MAX_GRANTS_SHIFT    24u
+#define HBL_BUILD_MAX_GRANTS_MASK     0xFF000000u
+
+/* CDC_STATUS */
+
+#define HBL_CDC_STATUS_LINE_RESET_SHIFT 0u
+#define HBL_CDC_STATUS_LINE_RESET_MASK  0x00000001u
+#define HBL_CDC_STATUS_TIMEOUT_SHIFT    1u
+#define HBL_CDC_STATUS_TIMEOUT_MASK     0x00000002u
+#define HBL_CDC_STATUS_PENDING_SHIFT    2u
+#define HBL_CDC_STATUS_PENDING_MASK     0x00000004u
+
+/* SYNC_CTRL */
+
+#define HBL_SYNC_CTRL_COMPAT_SHIFT        0u
+#define HBL_SYNC_CTRL_COMPAT_MASK         0x00000001u
+#define HBL_SYNC_CTRL_PSYNC_DIST_SHIFT    4u
+#define HBL_SYNC_CTRL_PSYNC_DIST_MASK     0x00000070u
+#define HBL_SYNC_CTRL_CONFIRM_COUNT_SHIFT 8u
+#define HBL_SYNC_CTRL_CONFIRM_COUNT_MASK  0x00000700u
+#define HBL_SYNC_CTRL_LOSS_COUNT_SHIFT    12u
+#define HBL_SYNC_CTRL_LOSS_COUNT_MASK     0x0000F000u
+
+/* LOS_CTRL */
+
+#define HBL_LOS_CTRL_LOS_RUN_SHIFT    0u
+#define HBL_LOS_CTRL_LOS_RUN_MASK     0x0000FFFFu
+
+/* SYNC_STATUS */
+
+#define HBL_SYNC_STATUS_STATE_SHIFT      0u
+#define HBL_SYNC_STATUS_STATE_MASK       0x00000003u
+#define HBL_SYNC_STATUS_LOS_SHIFT        4u
+#define HBL_SYNC_STATUS_LOS_MASK         0x00000010u
+#define HBL_SYNC_STATUS_BIT_OFFSET_SHIFT 8u
+#define HBL_SYNC_STATUS_BIT_OFFSET_MASK  0x00003F00u
+
+#define HBL_SYNC_STATE_HUNT           0u
+#define HBL_SYNC_STATE_PRESYNC        1u
+#define HBL_SYNC_STATE_SYNC           2u
+
+/* SFC_LO, SFC_HI, PONID_LO and PONID_HI; reading a _LO register captures
+   the upper bits that the next read of its _HI register returns */
+
+#define HBL_SFC_LO_SFC_SHIFT          0u
+#define HBL_SFC_LO_SFC_MASK           0xFFFFFFFFu
+#define HBL_SFC_HI_SFC_SHIFT          0u
+#define HBL_SFC_HI_SFC_MASK           0x0007FFFFu
+#define HBL_PONID_LO_PONID_SHIFT      0u
+#define HBL_PONID_LO_PONID_MASK       0xFFFFFFFFu
+#define HBL_PONID_HI_PONID_SHIFT      0u
+#define HBL_PONID_HI_PONID_MASK       0x0007FFFFu
+#define HBL_PONID_HI_KNOWN_SHIFT      31u
+#define HBL_PONID_HI_KNOWN_MASK       0x80000000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+
+#define HBL_IRQ_SYNC_GAINED_SHIFT     0u
+#define HBL_IRQ_FRAME_LOST_SHIFT      1u
+#define HBL_IRQ_SIGNAL_LOST_SHIFT     2u
+#define HBL_IRQ_PSYNC_MISSED_SHIFT    3u
+#define HBL_IRQ_SFC_HEC_FAIL_SHIFT    4u
+#define HBL_IRQ_SFC_JUMP_SHIFT        5u
+#define HBL_IRQ_PONID_HEC_FAIL_SHIFT  6u
+#define HBL_IRQ_PONID_CHANGE_SHIFT    7u
+#define HBL_IRQ_FRAME_TRUNCATED_SHIFT 8u
+#define HBL_IRQ_UNCORRECTABLE_SHIFT   9u
+#define HBL_IRQ_SF_SET_SHIFT          10u
+#define HBL_IRQ_SF_CLEAR_SHIFT        11u
+#define HBL_IRQ_SD_SET_SHIFT          12u
+#define HBL_IRQ_SD_CLEAR_SHIFT        13u
+#define HBL_IRQ_INTERVAL_DONE_SHIFT   14u
+
+#define HBL_IRQ_SYNC_GAINED           (1u << HBL_IRQ_SYNC_GAINED_SHIFT)
+#define HBL_IRQ_FRAME_LOST            (1u << HBL_IRQ_FRAME_LOST_SHIFT)
+#define HBL_IRQ_SIGNAL_LOST           (1u << HBL_IRQ_SIGNAL_LOST_SHIFT)
+#define HBL_IRQ_PSYNC_MISSED          (1u << HBL_IRQ_PSYNC_MISSED_SHIFT)
+#define HBL_IRQ_SFC_HEC_FAIL          (1u << HBL_IRQ_SFC_HEC_FAIL_SHIFT)
+#define HBL_IRQ_SFC_JUMP              (1u << HBL_IRQ_SFC_JUMP_SHIFT)
+#define HBL_IRQ_PONID_HEC_FAIL        (1u << HBL_IRQ_PONID_HEC_FAIL_SHIFT)
+#define HBL_IRQ_PONID_CHANGE          (1u << HBL_IRQ_PONID_CHANGE_SHIFT)
+#define HBL_IRQ_FRAME_TRUNCATED       (1u << HBL_IRQ_FRAME_TRUNCATED_SHIFT)
+#define HBL_IRQ_UNCORRECTABLE         (1u << HBL_IRQ_UNCORRECTABLE_SHIFT)
+#define HBL_IRQ_SF_SET                (1u << HBL_IRQ_SF_SET_SHIFT)
+#define HBL_IRQ_SF_CLEAR              (1u << HBL_IRQ_SF_CLEAR_SHIFT)
+#define HBL_IRQ_SD_SET                (1u << HBL_IRQ_SD_SET_SHIFT)
+#define HBL_IRQ_SD_CLEAR              (1u << HBL_IRQ_SD_CLEAR_SHIFT)
+#define HBL_IRQ_INTERVAL_DONE         (1u << HBL_IRQ_INTERVAL_DONE_SHIFT)
+#define HBL_IRQ_ALL                   0x00007FFFu
+
+/* BER_INTERVAL */
+
+#define HBL_BER_INTERVAL_FRAMES_SHIFT 0u
+#define HBL_BER_INTERVAL_FRAMES_MASK  0x0000FFFFu
+
+/* STATS_STATUS */
+
+#define HBL_STATS_STATUS_SF_SHIFT     0u
+#define HBL_STATS_STATUS_SF_MASK      0x00000001u
+#define HBL_STATS_STATUS_SD_SHIFT     1u
+#define HBL_STATS_STATUS_SD_MASK      0x00000002u
+
+/* SNAPSHOT */
+
+#define HBL_SNAPSHOT_TAKE_SHIFT       0u
+#define HBL_SNAPSHOT_TAKE_MASK        0x00000001u
+
+#endif
