@@ -426,7 +426,9 @@ The bit offset of a frame is the number of bits of its word that come before
 the first PSync bit, 0 to W-1.
 
 ``rx_sd`` is sampled with ``rx_data``. A low sample marks the word received in
-the same cycle as the first lost word.
+the same cycle as the first lost word. When the bit offset of the frame is not
+0, each frame word takes bits from two received words, and a frame word counts
+as lost when any of its bits came from a lost word.
 
 In compatibility mode the block does not shift words itself. It pulses
 ``rx_slip`` high for one cycle to ask the deserializer to drop one bit, which
@@ -488,8 +490,11 @@ line reset, modulo W, which again gives the offset of the frame relative to
 the deserializer's original word boundary. With the default confirm count
 sync is declared at the second PSync from any initial offset in both modes.
 
-The mode and the match parameters are read when a candidate is created, so a
-register change takes effect from the next hunt.
+The mode, the match distance and the confirm and loss counts follow the
+register while the state is hunt and are held otherwise, so a change takes
+effect from the next hunt. A missing PSync that ends sync also raises
+PSYNC_MISSED, and the word in which sync is lost is already searched for new
+candidates.
 
 PSBd processing
 ---------------
@@ -621,7 +626,13 @@ resumes. Until the late answer arrives, ``CDC_STATUS.pending`` reads 1 and
 every line-domain access ends with PSLVERR at once.
 
 An APB reset in mid-access abandons the access. Its write is applied at most
-once, and no later access is affected.
+once, and no later access is affected. To make sure of this, the first
+line-domain access after an APB reset waits until the line domain has been
+seen running for at least nine line cycles, which takes well under 64
+``pclk`` cycles at the line clocks of both widths.
+
+A line reset clears ``CDC_STATUS.pending``, because the access it waited for
+can no longer be answered. ``CDC_STATUS.timeout`` is kept.
 
 Register map
 ~~~~~~~~~~~~
