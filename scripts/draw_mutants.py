@@ -1,0 +1,603 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant check and append them to the table.
+
+usage: scripts/draw_mutants.py UNIT.. [--seed N]
+       scripts/draw_mutants.py --remove ID "no build"|"line gone"
+
+A draw tops a unit up to its share, so once the share is drawn it adds rows
+only in place of removed ones. Existing rows are never rewritten, except that
+--remove marks one as removed.
+"""
+
+import argparse
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+SEED = 7321
+TABLE = "dv/mutants/mutants.tsv"
+TEST_LIST = "dv/tests.list"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
+NOTICE = ("# Deliberate faults for testing the testbenches. Each row is applied to a copy "
+          "of the repository by dv/mutants/run_mutant.sh and never to the design.")
+
+# share, control lines in it, the unit's own control signal names, files with
+# the tests that cover them, and generate blocks that exist at one width only
+UNITS = {
+    "rs": {
+        "share": 9,
+        "control": 5,
+        "files": {
+            "rtl/hbl_rs_syndrome.sv": ["rs_w64", "rs_w32"],
+            "rtl/hbl_rs_keq.sv": ["rs_w64", "rs_w32"],
+            "rtl/hbl_rs_correct.sv": ["rs_w64", "rs_w32"],
+            "rtl/hbl_rs_decoder.sv": ["rs_w64", "rs_w32"],
+        },
+        "blocks": {"g_row_single": "rs_w64", "g_row_pair": "rs_w32"},
+    },
+    "psbd": {
+        "share": 6,
+        "control": 3,
+        "files": {
+            "rtl/hbl_hec_decoder.sv": ["hec"],
+            "rtl/hbl_psbd_decoder.sv": ["psbd_w64", "psbd_w32"],
+            "rtl/hbl_scrambler_lfsr.sv": ["scrambler_w64", "scrambler_w32"],
+            "rtl/hbl_descrambler.sv": ["psbd_w64", "psbd_w32"],
+        },
+        "blocks": {"g_whole_word": "psbd_w64", "g_split_word": "psbd_w32"},
+    },
+    "sync": {
+        "share": 7,
+        "control": 3,
+        "control_words": {
+            "missed", "lost", "los", "lof", "position", "run", "cand", "taken", "placed", "any",
+            "due", "fresh", "blocked", "gain", "found", "compat", "slip", "slips",
+        },
+        "files": {
+            "rtl/hbl_aligner.sv": ["sync_w64", "sync_w32"],
+            "rtl/hbl_frame_sync.sv": ["sync_w64", "sync_w32"],
+        },
+        "blocks": {},
+    },
+    "delivery": {
+        "share": 5,
+        "control": 3,
+        "files": {
+            "rtl/hbl_ds_delivery.sv": ["delivery_w64", "delivery_w32"],
+            "rtl/hbl_ds_stats.sv": ["delivery_w64", "delivery_w32"],
+        },
+        "blocks": {},
+    },
+    "regs": {
+        "share": 3,
+        "control": 1,
+        "control_words": {
+            "rst", "penable", "psel", "pready", "pslverr", "pwrite", "timeout", "issue",
+        },
+        "files": {
+            "rtl/hbl_regs.sv": ["regs"],
+            "rtl/hbl_regs_apb.sv": ["regs"],
+            "rtl/hbl_regs_line.sv": ["regs"],
+        },
+        "blocks": {},
+    },
+}
+
+OPERATORS = [
+    "invert_condition",
+    "equality",
+    "relational",
+    "increment_sign",
+    "increment_two",
+    "and_or",
+    "xor_to_or",
+    "drop_xor_term",
+    "constant",
+    "swap_indices",
+    "stuck_zero",
+]
+
+# a signal is control when the last word of its name, before a stage suffix,
+# is one of these
+CONTROL_WORDS = {
+    "valid", "first", "last", "start", "end", "active", "busy", "count", "cycle", "index",
+    "ptr", "open", "launch", "done", "full", "allocate", "cut", "final", "complete", "skew",
+    "gap", "restart", "commit", "ok", "known", "ready", "discard", "apply", "correctable",
+    "uncorrectable", "located", "clean", "single", "error", "correct1", "correct2", "load",
+    "advance", "scrambled", "seen", "slot", "tag", "emit", "change", "jump", "empty",
+    "state", "lock", "locked", "hunt", "miss", "hit", "enable", "en", "irq", "req", "ack",
+    "grant", "sel", "select", "write", "read", "pending", "clear", "strobe", "pulse",
+    "flag", "flags", "limit", "timer", "fail", "length", "addr", "side", "parity", "half",
+    "cw",
+}
+RESET_BLOCK = "reset branch"
+STAGE_SUFFIXES = {"q", "2q", "3q", "next", "d", "n", "r", "reg"}
+
+DECLARATION = re.compile(
+    r"^(module|parameter|localparam|input|output|inout|logic|wire|reg|bit|int|integer|"
+    r"typedef|import|genvar|always_ff|always_comb|always_latch|initial|final|endcase|"
+    r"endmodule|`)\b|^(end\s+)?(else\s+)?(begin|end)?(\s*:\s*\w+)?$|^default\s*:\s*begin$")
+TYPED_DECLARATION = re.compile(
+    r"^[\w:]+(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*(,|;)$")
+ASSIGNMENT = re.compile(
+    r"^(?P<head>(assign\s+)?[\w.]+(\[[^\]]*\])*(\.\w+)*(\[[^\]]*\])*\s*(<=|\^=|\|=|&=|=)\s*)"
+    r"(?P<expr>.*?)(?P<tail>;?)$")
+CONDITION = re.compile(r"^(?P<head>(end\s+)?(else\s+)?if\s*\()(?P<expr>.*)(?P<tail>\)\s*begin)$")
+CONDITION_ONE_LINE = re.compile(r"^(?P<head>(end\s+)?(else\s+)?if\s*\()(?P<expr>.*)(?P<tail>\))$")
+CONNECTION = re.compile(r"^(?P<head>\.(?P<port>\w+)\s*\()(?P<expr>.*)(?P<tail>\),?)$")
+RETURN = re.compile(r"^(?P<head>return\s+)(?P<expr>.*?)(?P<tail>;)$")
+FIELD = re.compile(r"^(?P<head>(?P<port>\w+):\s+)(?P<expr>.*?)(?P<tail>,?)$")
+
+OPERAND = r"(!?[\w']+(\([^()]*\))?(\[[^\]]*\])*(\.\w+)*|\([^()]*\))"
+
+
+def random_source(seed, key, size=1 << 20):
+    """A byte stream for shuf --random-source, fixed by the seed and a key."""
+    handle = tempfile.NamedTemporaryFile(prefix="mutant_rand_", delete=False)
+    handle.write(hashlib.shake_256(f"{seed}/{key}".encode()).digest(size))
+    handle.close()
+    return handle.name
+
+
+def shuffle(items, seed, key):
+    """Order items with shuf, repeatably for a seed and key."""
+    if not items:
+        return []
+    source = random_source(seed, key)
+    try:
+        text = "".join(f"{index}\n" for index in range(len(items)))
+        result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                                capture_output=True, text=True, check=True)
+    finally:
+        os.unlink(source)
+    return [items[int(line)] for line in result.stdout.split()]
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def balanced(text):
+    return text.count("(") == text.count(")") and text.count("[") == text.count("]")
+
+
+def nesting(text):
+    return [text.count(a) - text.count(b) for a, b in ("()", "[]", "{}")]
+
+
+# operators: each takes the expression and returns a new one or None
+
+def op_invert_condition(expr, kind):
+    if kind == "condition":
+        return f"!({expr})"
+    match = re.search(OPERAND + r"(?=\s\?\s)", expr)
+    if match and not match.group(0).startswith("!"):
+        return expr[:match.start()] + "!" + expr[match.start():]
+    return None
+
+
+def op_equality(expr, kind):
+    match = re.search(r"(?<![!=<>])(==|!=)(?!=)", expr)
+    if not match:
+        return None
+    swapped = "!=" if match.group(1) == "==" else "=="
+    return expr[:match.start()] + swapped + expr[match.end():]
+
+
+def op_relational(expr, kind):
+    match = re.search(r"(?<![<>=!\-])(<=|>=|<|>)(?![<>=])", expr)
+    if not match:
+        return None
+    swapped = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+    return expr[:match.start()] + swapped + expr[match.end():]
+
+
+STEP = re.compile(r"(?<=\s)([+-]) (1'b1|1'd1|1|\w+'\(1\))(?![\w'(])")
+
+
+def op_increment_sign(expr, kind):
+    match = STEP.search(expr)
+    if not match:
+        return None
+    sign = "-" if match.group(1) == "+" else "+"
+    return expr[:match.start()] + f"{sign} {match.group(2)}" + expr[match.end():]
+
+
+def op_increment_two(expr, kind):
+    match = STEP.search(expr)
+    if not match:
+        return None
+    two = {"1": "2", "1'b1": "2'd2", "1'd1": "2'd2"}.get(match.group(2))
+    if two is None:
+        two = match.group(2).replace("(1)", "(2)")
+    return expr[:match.start()] + f"{match.group(1)} {two}" + expr[match.end():]
+
+
+def op_and_or(expr, kind):
+    match = re.search(r"(?:^|(?<= ))(&&|\|\|) ", expr)
+    if not match:
+        match = re.search(r"(?<= )(&|\|) ", expr)
+    if not match:
+        return None
+    swapped = {"&&": "||", "||": "&&", "&": "|", "|": "&"}[match.group(1)]
+    return expr[:match.start()] + f"{swapped} " + expr[match.end():]
+
+
+def op_xor_to_or(expr, kind):
+    match = re.search(r"(?:^|(?<= ))\^ ", expr)
+    if not match:
+        return None
+    return expr[:match.start()] + "| " + expr[match.end():]
+
+
+def op_drop_xor_term(expr, kind):
+    match = re.search(r" \^ " + OPERAND, expr)
+    if not match:
+        return None
+    new = expr[:match.start()] + expr[match.end():]
+    return new if balanced(new) else None
+
+
+def op_constant(expr, kind):
+    match = re.search(r"1'b[01]|(?<![\w'])'[01](?!\w)", expr)
+    if not match:
+        return None
+    swapped = {"1'b0": "1'b1", "1'b1": "1'b0", "'0": "'1", "'1": "'0"}[match.group(0)]
+    return expr[:match.start()] + swapped + expr[match.end():]
+
+
+def op_swap_indices(expr, kind):
+    spans = [m for m in re.finditer(r"\[([^\[\]:]+)\]", expr)]
+    for first in range(len(spans)):
+        for second in range(first + 1, len(spans)):
+            a, b = spans[first], spans[second]
+            if a.group(1) == b.group(1):
+                continue
+            new = (expr[:a.start(1)] + b.group(1) + expr[a.end(1):b.start(1)] + a.group(1) +
+                   expr[b.end(1):])
+            if commutative_terms(new) != commutative_terms(expr):
+                return new
+    return None
+
+
+def commutative_terms(expr):
+    """The terms of an expression joined by one commutative operator, in order."""
+    for operator in (" ^ ", " | ", " & ", " && ", " || ", " == ", " != "):
+        if operator in expr:
+            return sorted(term.strip() for term in expr.split(operator))
+    return [expr.strip()]
+
+
+def op_stuck_zero(expr, kind):
+    if re.fullmatch(r"\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|\w+'\(\d+\)|[A-Z][A-Z0-9_]*)\s*", expr):
+        return None
+    if kind == "condition":
+        return "1'b0"
+    if kind == "continuation":
+        return None
+    return "'0"
+
+
+OPERATOR_FUNCTIONS = {name: globals()[f"op_{name}"] for name in OPERATORS}
+
+
+def control_name(name, extra_words=frozenset()):
+    words = [word for word in re.split(r"[_.]", re.sub(r"\[[^\]]*\]", "", name.strip())) if word]
+    while words and words[-1] in STAGE_SUFFIXES:
+        words.pop()
+    return bool(words) and (words[-1] in CONTROL_WORDS or words[-1] in extra_words)
+
+
+def split_line(text, statement_open):
+    """Split a code line into head, expression, tail and a kind, or None."""
+    body = text.strip()
+    if statement_open:
+        return "", body, "", "continuation"
+    for pattern, kind in ((CONDITION, "condition"), (CONDITION_ONE_LINE, "condition"),
+                          (CONNECTION, "connection"), (RETURN, "assignment"),
+                          (ASSIGNMENT, "assignment"),
+                          (FIELD, "field")):
+        match = pattern.match(body)
+        if match and match.group("expr").strip():
+            return match.group("head"), match.group("expr"), match.group("tail"), kind
+    return None
+
+
+def hardware_functions(lines):
+    """Functions that become logic, as opposed to ones that only fill constants."""
+    bodies = {}
+    outside = []
+    name = None
+    skip_depth = 0
+    for raw in lines:
+        body = strip_comment(raw).strip()
+        if re.match(r"`ifn?def\s+SYNTHESIS", body):
+            skip_depth += 1
+        elif skip_depth and body.startswith("`endif"):
+            skip_depth -= 1
+        elif skip_depth:
+            continue
+        header = re.match(r"function\s+(automatic\s+)?.*?(\w+)\s*\(", body)
+        if header:
+            name = header.group(2)
+            bodies[name] = []
+        elif name and body.startswith("endfunction"):
+            name = None
+        elif name:
+            bodies[name].append(body)
+        elif not re.match(r"(localparam|parameter)\b", body):
+            outside.append(body)
+
+    def called(text_lines):
+        return {function for function in bodies
+                if any(re.search(rf"\b{function}\s*\(", text) for text in text_lines)}
+
+    used = called(outside)
+    while True:
+        grown = used | set().union(*[called(bodies[function]) for function in used])
+        if grown == used:
+            return used
+        used = grown
+
+
+def candidates(path, tests, blocks, control_words=frozenset()):
+    """Every line of one file where an operator applies, with its class."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+
+    found = []
+    hardware = hardware_functions(lines)
+    function_name = None
+    skip_depth = 0
+    in_header = False
+    in_struct = False
+    in_parameters = False
+    statement_open = False
+    statement_name = ""
+    block_stack = []
+
+    for number, raw in enumerate(lines, start=1):
+        code = strip_comment(raw)
+        body = code.strip()
+
+        # regions never mutated
+        if re.match(r"`ifn?def\s+SYNTHESIS", body):
+            skip_depth += 1
+            continue
+        if skip_depth:
+            if body.startswith("`endif"):
+                skip_depth -= 1
+            continue
+        if body.startswith("module "):
+            in_header = True
+        if in_header:
+            if body.startswith(");"):
+                in_header = False
+            continue
+        # functions that only fill constants are skipped, and the others are
+        # mutated as datapath
+        header = re.match(r"function\s+(automatic\s+)?.*?(\w+)\s*\(", body)
+        if header:
+            function_name = header.group(2)
+            continue
+        if function_name:
+            if body.startswith("endfunction"):
+                function_name = None
+                continue
+            if function_name not in hardware:
+                continue
+        if "struct" in body and body.endswith("{"):
+            in_struct = True
+        if in_struct:
+            if body.startswith("}"):
+                in_struct = False
+            continue
+
+        # parameter overrides of an instance
+        if re.search(r"#\($", body):
+            in_parameters = True
+            continue
+        if in_parameters:
+            if body.startswith(")"):
+                in_parameters = False
+            continue
+
+        # generate block labels
+        reset_branch = re.match(r"if\s*\(\s*!\s*rst_n\s*\)", body)
+        for token in re.finditer(r"\bbegin\b(\s*:\s*(\w+))?|\bend\b", body):
+            if token.group(0).startswith("begin"):
+                block_stack.append(RESET_BLOCK if reset_branch else token.group(2))
+            elif block_stack:
+                block_stack.pop()
+
+        if not body or DECLARATION.match(body) or TYPED_DECLARATION.match(body):
+            statement_open = False
+            continue
+        if re.match(r"for\s*\(|case\b|unique\b|priority\b|assert\b|\)\s*\w+\s*\($", body):
+            continue
+
+        # the reset branch and clock or reset connections stay whole. A changed
+        # condition is no longer a flop with an asynchronous reset, and a reset
+        # value is mostly unseen once the register loads, which the reset tests
+        # of the top level check instead.
+        if reset_branch or RESET_BLOCK in block_stack or re.match(r"\.(clk|rst_n)\s*\(", body):
+            continue
+
+        parts = split_line(code, statement_open)
+        ends = body.endswith(";") or body.endswith("begin") or body.endswith(",") or \
+            body.endswith(")")
+        if parts is None:
+            statement_open = not ends and statement_open
+            continue
+        head, expr, tail, kind = parts
+        if kind == "assignment":
+            statement_name = re.sub(r"^assign\s+", "", head).split("<=")[0].split("=")[0]
+        elif kind in ("connection", "field"):
+            statement_name = re.match(r"\.?(\w+)", head).group(1)
+        elif kind == "condition":
+            statement_name = ""
+        statement_open = not body.endswith(";") and kind in ("assignment", "continuation")
+
+        if function_name:
+            klass = "data"
+        elif kind == "condition" or control_name(statement_name, control_words):
+            klass = "control"
+        else:
+            klass = "data"
+
+        options = []
+        for name in OPERATORS:
+            if name == "stuck_zero" and kind == "assignment" and not body.endswith(";"):
+                continue
+            new_expr = OPERATOR_FUNCTIONS[name](expr, kind)
+            if new_expr is None or new_expr == expr:
+                continue
+            new = f"{head}{new_expr}{tail}"
+            if nesting(new) == nesting(body):
+                options.append((name, new))
+        if not options:
+            continue
+
+        # a stuck signal only where no operator changes the logic itself
+        if len(options) > 1:
+            options = [option for option in options if option[0] != "stuck_zero"]
+
+        test_choices = list(tests)
+        for label in block_stack:
+            if label in blocks:
+                test_choices = [blocks[label]]
+        found.append({
+            "file": path,
+            "line": number,
+            "class": klass,
+            "old": body,
+            "options": options,
+            "tests": test_choices,
+        })
+    return found
+
+
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if not line or line.startswith("#") or line.startswith("id\t"):
+                continue
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def append_rows(path, rows):
+    new_file = not os.path.exists(path)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "a") as handle:
+        if new_file:
+            handle.write(NOTICE + "\n")
+            handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def draw(unit, seed, table):
+    spec = UNITS[unit]
+    existing = read_table(table)
+    taken = {(row["file"], row["old"]) for row in existing}
+    live = [row for row in existing if row["unit"] == unit and row["status"] == "drawn"]
+    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+
+    wanted = {
+        "control": spec["control"] - sum(row["class"] == "control" for row in live),
+        "data": spec["share"] - spec["control"] - sum(row["class"] == "data" for row in live),
+    }
+
+    pool = []
+    for path, tests in spec["files"].items():
+        if not os.path.exists(path):
+            sys.exit(f"{path}: missing, unit {unit} cannot be drawn")
+        pool.extend(candidates(path, tests, spec["blocks"], spec.get("control_words", set())))
+    pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
+
+    rows = []
+    for klass in ("control", "data"):
+        if wanted[klass] <= 0:
+            continue
+        lines = [entry for entry in pool if entry["class"] == klass]
+        order = shuffle(lines, seed, f"{unit}/{klass}")
+        if len(order) < wanted[klass]:
+            sys.exit(f"unit {unit}: {len(order)} {klass} lines for {wanted[klass]} mutants")
+        for entry in order[:wanted[klass]]:
+            key = f"{entry['file']}:{entry['line']}:{entry['old']}"
+            operator, new = shuffle(entry["options"], seed, f"operator/{key}")[0]
+            test = shuffle(entry["tests"], seed, f"test/{key}")[0]
+            rows.append({
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "file": entry["file"],
+                "line": entry["line"],
+                "class": klass,
+                "operator": operator,
+                "old": entry["old"],
+                "new": new.strip(),
+                "test": test,
+                "status": "drawn",
+            })
+            next_id += 1
+    append_rows(table, rows)
+    return rows
+
+
+def remove(identifier, reason, table):
+    with open(table) as handle:
+        lines = handle.read().split("\n")
+    hits = 0
+    for index, line in enumerate(lines):
+        fields = line.split("\t")
+        if fields[0] == identifier and len(fields) == len(COLUMNS):
+            if fields[-1] != "drawn":
+                sys.exit(f"{identifier}: already {fields[-1]}")
+            fields[-1] = f"removed ({reason})"
+            lines[index] = "\t".join(fields)
+            hits += 1
+    if hits != 1:
+        sys.exit(f"{identifier}: not in {table}")
+    with open(table, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("units", nargs="*", metavar="UNIT")
+    parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--remove", nargs=2, metavar=("ID", "REASON"))
+    arguments = parser.parse_args()
+
+    if arguments.remove:
+        if arguments.remove[1] not in ("no build", "line gone"):
+            sys.exit("a row is removed only because it does not build or its line is gone")
+        remove(arguments.remove[0], arguments.remove[1], arguments.table)
+        return
+    if not arguments.units:
+        parser.error("name at least one unit")
+    for unit in arguments.units:
+        if unit not in UNITS:
+            parser.error(f"unknown unit {unit}, expected one of {', '.join(UNITS)}")
+    listed = set()
+    if os.path.exists(TEST_LIST):
+        with open(TEST_LIST) as handle:
+            listed = {line.split()[0] for line in handle if line.strip() and line[0] != "#"}
+    for unit in arguments.units:
+        for row in draw(unit, arguments.seed, arguments.table):
+            print("\t".join(str(row[column]) for column in COLUMNS))
+            if row["test"] not in listed:
+                print(f"{row['id']}: test {row['test']} is not in {TEST_LIST}", file=sys.stderr)
+
+
+if __name__ == "__main__":
+    main()
