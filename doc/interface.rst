@@ -583,7 +583,8 @@ delivered, truncated frames included, when its last beat leaves.
 The bit-error estimate works over an interval of ``BER_INTERVAL`` frames,
 counting delivered and discarded frames. An interval of 0 disables it. The
 error count of an interval is the sum, over the codewords delivered in its
-frames, of the corrected bits plus 128 for each uncorrectable codeword. At
+frames, of the corrected bits plus 128 for each uncorrectable codeword. It
+saturates at 2^32 - 1. At
 the end of each interval the count is stored in ``BER_LAST`` and compared
 with the thresholds. Signal fail sets when the count is at least ``SF_SET``
 and clears when it is at most ``SF_CLEAR``. Signal degrade works the same way
@@ -875,7 +876,8 @@ Unused bits read 0 and are ignored on write.
      - delivered frames, truncated ones included
    * - 0x190
      - ``FRAMES_DISCARDED``
-     - frames discarded for an SFC that failed HEC
+     - frames discarded for an SFC that failed HEC, counted when the first
+       word of their codeword 0 is received
    * - 0x194
      - ``FRAMES_TRUNCATED``
      - truncated frames

@@ -83,6 +83,7 @@ package hbl_pkg;
   localparam int unsigned FRAME_TAG_BITS = 2;
   localparam int unsigned CORRECTED_BITS = 5;
   localparam int unsigned MAX_OFFSET_BITS = 6;
+  localparam int unsigned SYNC_CANDIDATES = 4;
 
   // derived constants
 

@@ -1,0 +1,33 @@
+// packages
+hbl_pkg.sv
+hbl_gf_pkg.sv
+hbl_regs_pkg.sv
+
+// wrappers
+hbl_sync.sv
+hbl_reset_sync.sv
+hbl_ram_1r1w.sv
+
+// downstream
+hbl_aligner.sv
+hbl_frame_sync.sv
+hbl_hec_decoder.sv
+hbl_psbd_decoder.sv
+hbl_scrambler_lfsr.sv
+hbl_descrambler.sv
+hbl_gf_inv_rom.sv
+hbl_rs_syndrome.sv
+hbl_rs_keq.sv
+hbl_rs_syndrome_keq.sv
+hbl_rs_correct.sv
+hbl_rs_decoder.sv
+hbl_ds_delivery.sv
+hbl_ds_stats.sv
+
+// registers
+hbl_regs_apb.sv
+hbl_regs_line.sv
+hbl_regs.sv
+
+// top
+hbl_onu_phy.sv
