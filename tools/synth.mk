@@ -1,0 +1,76 @@
+# synthesis and timing of the full-size builds at the ASAP7 slow corner
+
+# the includer keeps its own default goal
+synth_default_goal := $(.DEFAULT_GOAL)
+
+SYNTH_BUILDS ?= xgspon_w32 xgspon_w64
+SYNTH_OUT ?= build/synth
+SYNTH_THREADS ?= 2
+SYNTH_SDC ?= syn/constraints.sdc
+SYNTH_RTL_LIST ?= rtl/hbl_onu_phy.f
+SYNTH_FLOW_HOME ?= $(or $(FLOW_HOME),/opt/orfs/flow)
+
+# slow corner, RVT cells, then the macro; the first library sets the units
+SYNTH_LIB_DIR := $(SYNTH_FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# endpoints are reported by the unit that holds them
+SYNTH_UNITS := \
+	aligner:u_onu_phy.u_aligner \
+	frame_sync:u_onu_phy.u_frame_sync \
+	psbd_decoder:u_onu_phy.u_psbd_decoder \
+	descrambler:u_onu_phy.u_descrambler \
+	rs_control:u_onu_phy.u_rs_decoder \
+	rs_delay_ram:u_onu_phy.u_rs_decoder.u_delay_ram \
+	rs_syndrome:u_onu_phy.u_rs_decoder.u_syndrome_keq.u_syndrome \
+	rs_keq:u_onu_phy.u_rs_decoder.u_syndrome_keq.u_keq \
+	rs_correct:u_onu_phy.u_rs_decoder.u_correct \
+	delivery:u_onu_phy.u_ds_delivery \
+	stats:u_onu_phy.u_ds_stats \
+	regs_cdc:u_onu_phy.u_regs \
+	regs_apb:u_onu_phy.u_regs.u_apb \
+	regs_line:u_onu_phy.u_regs.u_line
+
+synth_command = gatesyn tools/synth.tcl -top hbl_onu_phy_$(1) -sdc $(SYNTH_SDC) \
+	-out $(SYNTH_OUT)/$(1) -threads $(SYNTH_THREADS) $(addprefix -lib ,$(SYNTH_LIBS)) \
+	$(addprefix -dont_use ,$(SYNTH_DONT_USE)) -reset rst_line_n -reset presetn \
+	-tie_high TIEHIx1_ASAP7_75t_R H -tie_low TIELOx1_ASAP7_75t_R L \
+	$(addprefix -unit ,$(SYNTH_UNITS)) -F $(SYNTH_RTL_LIST) syn/hbl_onu_phy_$(1).sv
+
+SYNTH_RESULTS := $(foreach b,$(SYNTH_BUILDS),$(SYNTH_OUT)/$(b).result)
+
+.PHONY: synth
+.NOTPARALLEL: synth
+
+synth: $(SYNTH_RESULTS)
+	@pass=0; fail=0; \
+	for result in $^; do \
+	  cat $$result; \
+	  if grep -q '^PASS' $$result; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# one record a build: the verdict, the figures and the worst path of each unit;
+# a constraint that does not apply fails the build, since its paths go untimed
+$(SYNTH_OUT)/%.result: FORCE
+	@mkdir -p $(SYNTH_OUT)/$*
+	@rm -f $(SYNTH_OUT)/$*/summary.txt
+	@if $(call synth_command,$*) > $(SYNTH_OUT)/$*.log 2>&1; then verdict=PASS; \
+	else verdict=FAIL; fi; \
+	if grep -q '\[SDC-' $(SYNTH_OUT)/$*.log; then verdict=FAIL; fi; \
+	{ echo "$$verdict synth $* (see $(SYNTH_OUT)/$*)"; \
+	  grep -h 'FLOW-04[0-2]\|\[SDC-' $(SYNTH_OUT)/$*.log | sed 's/^/  /'; \
+	  if [ -f $(SYNTH_OUT)/$*/summary.txt ]; then sed 's/^/  /' $(SYNTH_OUT)/$*/summary.txt; \
+	  else tail -n 5 $(SYNTH_OUT)/$*.log | sed 's/^/  /'; fi; } > $@
+
+FORCE:
+
+.DEFAULT_GOAL := $(synth_default_goal)
