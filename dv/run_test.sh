@@ -1,0 +1,157 @@
+#!/usr/bin/env bash
+# usage: dv/run_test.sh --ids LIST SIM_TAG
+#        dv/run_test.sh --harness LIST SIM_TAG
+#        dv/run_test.sh OUTDIR NAME.RUNNER
+# reads TEST_LIST, PYTHON, VERILATOR, SIM_TAG, SIM_RUN, TEST_TIMEOUT and
+# HARNESS_ROOT
+
+# The record OUTDIR/NAME.RUNNER.result is one line starting with PASS or FAIL.
+# The script exits 0 once it is written, so the other tests still run.
+set -uo pipefail
+
+list=${TEST_LIST:-dv/tests.list}
+python=${PYTHON:-python3}
+verilator=${VERILATOR:-verilator}
+sim_tag=${SIM_TAG:-}
+sim_run=${SIM_RUN:-}
+timeout_default=${TEST_TIMEOUT:-300}
+harness_root=${HARNESS_ROOT:-$PWD/build/top}
+
+# test ids: two per testbench or harness test, one per script
+if [[ ${1:-} == --ids ]]; then
+  awk -v sim="$3" '
+    /^[[:space:]]*(#|$)/ { next }
+    $2 == "py" { print $1 ".python"; next }
+    $2 == "sh" { print $1 ".script"; next }
+    { print $1 ".verilator"; print $1 "." sim }
+  ' "$2"
+  exit 0
+fi
+
+# harness build of each top-level test id, as ID:BUILD.RUNNER
+if [[ ${1:-} == --harness ]]; then
+  awk -v sim="$3" '$2 == "top" && !/^[[:space:]]*#/ {
+    print $1 ".verilator:" $3 ".verilator"; print $1 "." sim ":" $3 "." sim
+  }' "$2"
+  exit 0
+fi
+
+out=$1
+id=$2
+name=${id%.*}
+runner=${id##*.}
+work=$out/$id
+log=$out/$id.log
+result=$out/$id.result
+
+mkdir -p "$out"
+[[ ${3:-} == --body ]] || rm -f "$result"
+
+record() {
+  echo "$1 $id${2:+ ($2)}" > "$result"
+  exit 0
+}
+
+read -r -a line < <(awk -v n="$name" '$1 == n && !/^[[:space:]]*#/' "$list")
+[[ ${#line[@]} -ge 2 ]] || record FAIL "not in $list"
+kind=${line[1]}
+fields=("${line[@]:2}")
+
+# options
+seed=1
+limit=$timeout_default
+expect=
+generator=
+params=()
+plusargs=()
+words=()
+for field in "${fields[@]}"; do
+  case $field in
+    seed=*) seed=${field#*=} ;;
+    timeout=*) limit=${field#*=} ;;
+    pass=*) expect=${field#*=} ;;
+    gen=*) generator=${field#*=} ;;
+    +*) plusargs+=("$field") ;;
+    [A-Z]*=*) params+=("-G$field") ;;
+    *) words+=("$field") ;;
+  esac
+done
+
+body() {
+  set -e
+
+  case $kind in
+    sv)
+      local dir=${words[0]} top=${words[1]}
+      [[ -f $dir/files.f ]] || { echo "FAIL missing $dir/files.f"; return 2; }
+      if [[ -n $generator ]]; then
+        "$python" "$generator" "$work/vectors" "$seed"
+        plusargs+=("+vectors=$work/vectors")
+      fi
+      if [[ $runner == verilator ]]; then
+        "$verilator" --binary --timing --assert --x-initial unique --x-assign unique \
+          -j 1 -Mdir "$work/obj" -f "$dir/files.f" --top "$top" "${params[@]}"
+        "$work/obj/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "${plusargs[@]}"
+      else
+        $sim_run "$work" "$seed" "$top" -f "$dir/files.f" "${params[@]}" "${plusargs[@]}"
+      fi
+      ;;
+    top)
+      local build=${words[0]} test=${words[1]}
+      local stamp=$harness_root/$build.$runner.stamp
+      [[ -f dv/top/top.mk ]] || { echo "FAIL missing dv/top/top.mk"; return 2; }
+      if [[ -f $stamp ]] && ! grep -q ok "$stamp"; then
+        echo "FAIL harness build, see $harness_root/$build.$runner.log"
+        return 2
+      fi
+      env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD="$build" TEST="$test" \
+        SEED="$seed" SIM="$runner" TOP_BUILD_ROOT="$harness_root" \
+        PLUSARGS="${plusargs[*]}" run
+      ;;
+    py)
+      "$python" "${words[0]}" "$work" "${words[@]:1}"
+      ;;
+    sh)
+      bash "${words[0]}" "$work" "${words[@]:1}"
+      ;;
+    *)
+      echo "FAIL unknown kind $kind"
+      return 2
+      ;;
+  esac
+}
+
+case $kind in
+  sv) expect=${expect:-${words[1]:-}} ;;
+  top) expect=${expect:-${words[1]:-}} ;;
+  py | sh) expect=${expect:-$(basename "${words[0]:-}" | sed 's/\.[a-z]*$//')} ;;
+esac
+
+if [[ ${3:-} == --body ]]; then
+  body
+  exit
+fi
+
+if [[ $runner == "$sim_tag" && -z $sim_run ]]; then
+  record FAIL "no simulator configured"
+fi
+
+# the body runs again under a time limit
+rm -rf "$work"
+mkdir -p "$work"
+start=$SECONDS
+timeout --kill-after=10 "$limit" bash "$0" "$out" "$id" --body > "$log" 2>&1
+status=$?
+elapsed="$((SECONDS - start)) s"
+
+if [[ $status -eq 124 || $status -eq 137 ]]; then
+  record FAIL "timed out after $limit s"
+elif [[ $status -ne 0 ]]; then
+  reason=$(grep -m1 -E '^(FAIL|%Error|%Fatal)' "$log" | cut -c1-100)
+  record FAIL "exit $status${reason:+: $reason}, see $log"
+elif grep -Eq '^(FAIL|%Error|%Fatal)' "$log"; then
+  record FAIL "failure reported, see $log"
+elif ! grep -Eq "^PASS ${expect}([[:space:]].*)?$" "$log"; then
+  record FAIL "no line 'PASS $expect', see $log"
+fi
+record PASS "$elapsed"

@@ -1,0 +1,59 @@
+# times in ps and loads in fF, the units of the ASAP7 libraries
+
+# clocks
+
+# the recovered clock is the 9.95328 Gb/s line rate divided by the word width
+set line_width [llength [get_ports {rx_data[*]}]]
+set line_period [expr {round($line_width * 1.0e6 / 9953.28)}]
+set apb_period 10000
+
+create_clock -name clk_line -period $line_period [get_ports clk_line]
+create_clock -name pclk -period $apb_period [get_ports pclk]
+
+set_clock_uncertainty -setup 50 [get_clocks {clk_line pclk}]
+set_clock_uncertainty -hold 20 [get_clocks {clk_line pclk}]
+
+# the two domains meet only through synchronizers and the register handshake
+set_clock_groups -asynchronous -group [get_clocks clk_line] -group [get_clocks pclk]
+
+# port budgets
+
+set line_in_max [expr {0.25 * $line_period}]
+set line_in_min [expr {0.05 * $line_period}]
+set line_out_max [expr {0.25 * $line_period}]
+set line_out_min 0
+set apb_in_max [expr {0.30 * $apb_period}]
+set apb_in_min [expr {0.05 * $apb_period}]
+set apb_out_max [expr {0.30 * $apb_period}]
+set apb_out_min 0
+
+set line_inputs [get_ports {rx_data[*] rx_sd tx_strobe grant_req_valid grant_req[*]
+  s_axis_tvalid s_axis_tdata[*] s_axis_tkeep[*] s_axis_tlast rst_line_n}]
+set line_outputs [get_ports {line_active rx_slip tx_data[*] tx_en[*] m_axis_tvalid
+  m_axis_tdata[*] m_axis_tlast m_axis_tuser[*] grant_req_ready grant_rsp_valid
+  grant_rsp[*] s_axis_tready pps tod_sec[*] tod_ns[*]}]
+set apb_inputs [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*]
+  presetn}]
+set apb_outputs [get_ports {prdata[*] pready pslverr irq}]
+
+set_input_delay -max $line_in_max -clock clk_line $line_inputs
+set_input_delay -min $line_in_min -clock clk_line $line_inputs
+set_output_delay -max $line_out_max -clock clk_line $line_outputs
+set_output_delay -min $line_out_min -clock clk_line $line_outputs
+set_input_delay -max $apb_in_max -clock pclk $apb_inputs
+set_input_delay -min $apb_in_min -clock pclk $apb_inputs
+set_output_delay -max $apb_out_max -clock pclk $apb_outputs
+set_output_delay -min $apb_out_min -clock pclk $apb_outputs
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $line_inputs $apb_inputs]
+set_load 2.0 [concat $line_outputs $apb_outputs]
+
+# exceptions
+
+# paths to asynchronous set and clear pins are not timed, because the reset
+# nets stay unbuffered until placement
+set_false_path -to [all_registers -async_pins]
+
+# signal detect comes from the optical module with no clock and is sampled
+# only by a two-stage synchronizer
+set_false_path -from [get_ports rx_sd]
