@@ -40,7 +40,6 @@ module hbl_ram_1r1w #(
 
     // read and write ports are split into 128x64 register-file tiles
     logic [BANKS-1:0][SLICES*MACRO_WIDTH-1:0] bank_data;
-    logic [BANK_BITS-1:0] rd_bank_q;
     logic [SLICES*MACRO_WIDTH-1:0] wr_data_wide;
 
     assign wr_data_wide = (SLICES * MACRO_WIDTH)'(wr_data);
@@ -73,16 +72,18 @@ module hbl_ram_1r1w #(
     end
 
     if (BANKS > 1) begin : g_bank_sel
+      logic [BANK_BITS-1:0] rd_bank_q;
+
       always_ff @(posedge clk) begin
         if (rd_en) begin
           rd_bank_q <= BANK_BITS'(rd_addr >> MACRO_ADDR_BITS);
         end
       end
-    end else begin : g_bank_zero
-      assign rd_bank_q = '0;
-    end
 
-    assign rd_data = bank_data[rd_bank_q][WIDTH-1:0];
+      assign rd_data = bank_data[rd_bank_q][WIDTH-1:0];
+    end else begin : g_one_bank
+      assign rd_data = bank_data[0][WIDTH-1:0];
+    end
 
   end
 
