@@ -58,7 +58,13 @@ module hbl_regs #(
       .rst_sync_n(line_ready)
   );
 
-  assign cdc_rst_n = apb_rst_n && line_ready;
+  // the two resets are combined ahead of a synchronizer of their own, so no
+  // gate sits between a synchronizer and the asynchronous clears it drives
+  hbl_reset_sync u_cdc_reset_sync (
+      .clk       (pclk),
+      .rst_n     (presetn && rst_line_n),
+      .rst_sync_n(cdc_rst_n)
+  );
 
   // APB slave
 
