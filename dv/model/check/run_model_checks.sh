@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Builds the model self-test into BUILD_DIR, runs its own checks, then checks
+# its RS, HEC and keystream outputs against reedsolo, galois and NumPy.
+set -euo pipefail
+
+build_dir=${1:?usage: run_model_checks.sh BUILD_DIR}
+here=$(cd "$(dirname "$0")" && pwd)
+model=$(dirname "$here")
+mkdir -p "$build_dir"
+
+g++ -O2 -std=c++17 -Wall -Wextra -I"$model" "$model"/*.cpp -o "$build_dir/model_selftest"
+
+status=0
+"$build_dir/model_selftest" check 1 || status=1
+"$build_dir/model_selftest" dump 7 "$build_dir"
+python3 "$here/check_rs.py" "$build_dir/rs_vectors.txt" || status=1
+python3 "$here/check_hec.py" "$build_dir/hec_vectors.txt" || status=1
+python3 "$here/check_keystream.py" "$build_dir/keystream_vectors.txt" || status=1
+if [ $status -eq 0 ]; then
+  echo "PASS model_selftest"
+else
+  echo "FAIL model_selftest"
+fi
+exit $status

@@ -1,0 +1,244 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+
+#include "hbl_model.h"
+
+using namespace hbl_model;
+
+namespace {
+
+int failures = 0;
+
+void check(bool condition, const std::string& what) {
+  if (condition) return;
+  if (failures < 20) std::fprintf(stderr, "model_selftest: %s\n", what.c_str());
+  ++failures;
+}
+
+std::string hex(const uint8_t* bytes, size_t count) {
+  static const char digits[] = "0123456789abcdef";
+  std::string out;
+  for (size_t i = 0; i < count; ++i) {
+    out += digits[bytes[i] >> 4];
+    out += digits[bytes[i] & 15];
+  }
+  return out;
+}
+
+// encoder vectors, then corrupted codewords with the decoder's answer
+
+void dump_rs(const std::string& path, std::mt19937_64& rng) {
+  FILE* out = std::fopen(path.c_str(), "w");
+  if (!out) std::exit(2);
+  for (unsigned n = 0; n < 200; ++n) {
+    uint8_t codeword[kRsN];
+    for (unsigned i = 0; i < kRsK; ++i) codeword[i] = n < 2 ? uint8_t(n * 0xFF) : uint8_t(rng());
+    rs_encode(codeword, codeword + kRsK);
+    std::fprintf(out, "E %s %s\n", hex(codeword, kRsK).c_str(), hex(codeword + kRsK, kRsParity).c_str());
+
+    unsigned errors = n % 24;
+    for (const SymbolError& error : random_symbol_errors(rng, 0, errors)) codeword[error.position] ^= error.value;
+    uint8_t decoded[kRsN];
+    std::memcpy(decoded, codeword, kRsN);
+    RsResult result = rs_decode(decoded);
+    std::fprintf(out, "D %s %d %u %s\n", hex(codeword, kRsN).c_str(), result.uncorrectable ? 1 : 0, result.corrected,
+                 hex(decoded, kRsN).c_str());
+  }
+  std::fclose(out);
+}
+
+void dump_hec(const std::string& path, std::mt19937_64& rng) {
+  FILE* out = std::fopen(path.c_str(), "w");
+  if (!out) std::exit(2);
+  for (unsigned n = 0; n < 500; ++n) {
+    uint64_t field = n == 0 ? 0 : n == 1 ? kFieldMask : rng() & kFieldMask;
+    uint64_t structure = hec_encode(field);
+    std::fprintf(out, "E %013llx %016llx\n", (unsigned long long)field, (unsigned long long)structure);
+    unsigned flips = n % 5;
+    uint64_t received = structure;
+    for (unsigned f = 0; f < flips;) {
+      uint64_t bit = uint64_t(1) << (rng() % 64);
+      if ((received & bit) != (structure & bit)) continue;
+      received ^= bit;
+      ++f;
+    }
+    HecResult result = hec_decode(received);
+    std::fprintf(out, "D %016llx %d %013llx\n", (unsigned long long)received, result.valid ? 1 : 0,
+                 (unsigned long long)result.field);
+  }
+  std::fclose(out);
+}
+
+void dump_keystream(const std::string& path, std::mt19937_64& rng) {
+  FILE* out = std::fopen(path.c_str(), "w");
+  if (!out) std::exit(2);
+  for (unsigned n = 0; n < 20; ++n) {
+    uint64_t sfc = n == 0 ? 0 : n == 1 ? kFieldMask : rng() & kFieldMask;
+    std::vector<uint8_t> bits = keystream_bits(sfc, 4096);
+    std::string text;
+    for (uint8_t bit : bits) text += char('0' + bit);
+    std::vector<uint8_t> bytes = keystream_bytes(sfc);
+    std::fprintf(out, "%013llx %s %s\n", (unsigned long long)sfc, text.c_str(),
+                 hex(bytes.data() + bytes.size() - 16, 16).c_str());
+  }
+  std::fclose(out);
+}
+
+// own checks of the decoders
+
+void check_rs(std::mt19937_64& rng) {
+  for (unsigned n = 0; n < 300; ++n) {
+    uint8_t sent[kRsN];
+    for (unsigned i = 0; i < kRsK; ++i) sent[i] = uint8_t(rng());
+    rs_encode(sent, sent + kRsK);
+    check(rs_syndrome_zero(sent), "encoded codeword has a nonzero syndrome");
+    unsigned errors = n % 33;
+    uint8_t word[kRsN];
+    std::memcpy(word, sent, kRsN);
+    for (const SymbolError& error : random_symbol_errors(rng, 0, errors)) word[error.position] ^= error.value;
+    uint8_t received[kRsN];
+    std::memcpy(received, word, kRsN);
+    RsResult result = rs_decode(word);
+    if (errors <= kRsT) {
+      check(!result.uncorrectable && result.corrected == errors && std::memcmp(word, sent, kRsN) == 0,
+            "rs: " + std::to_string(errors) + " errors not corrected");
+    } else if (!result.uncorrectable) {
+      unsigned distance = 0;
+      for (unsigned i = 0; i < kRsN; ++i) distance += word[i] != received[i];
+      check(rs_syndrome_zero(word) && distance == result.corrected && distance <= kRsT, "rs: bad miscorrection");
+    } else {
+      check(std::memcmp(word, received, kRsN) == 0, "rs: flagged word altered");
+    }
+  }
+  // r(x) = x^j mod g(x) lies one error (at x^j) from a codeword of the unshortened code
+  uint8_t gen[kRsParity + 1] = {1};
+  for (unsigned i = 0; i < kRsParity; ++i) {
+    for (unsigned k = i + 1; k > 0; --k) gen[k] ^= gf_mul(gen[k - 1], gf_pow_alpha(int(i)));
+  }
+  for (unsigned power = 240; power < 255; ++power) {
+    uint8_t remainder[kRsParity] = {};
+    remainder[kRsParity - 1] = 1;  // x^0, highest power first
+    for (unsigned step = 0; step < power; ++step) {
+      uint8_t top = remainder[0];
+      std::memmove(remainder, remainder + 1, kRsParity - 1);
+      remainder[kRsParity - 1] = 0;
+      for (unsigned k = 0; k < kRsParity; ++k) remainder[k] ^= gf_mul(top, gen[k + 1]);
+    }
+    uint8_t word[kRsN] = {};
+    std::memcpy(word + kRsK, remainder, kRsParity);
+    if (power < kRsN) {
+      // inside the code the missing x^power is a single correctable error
+      uint8_t copy[kRsN];
+      std::memcpy(copy, word, kRsN);
+      RsResult result = rs_decode(copy);
+      check(!result.uncorrectable && result.corrected == 1 && copy[kRsN - 1 - power] == 1,
+            "rs: single error at x^" + std::to_string(power));
+    } else {
+      RsResult result = rs_decode(word);
+      check(result.uncorrectable, "rs: error in the shortened part not flagged at x^" + std::to_string(power));
+    }
+  }
+}
+
+void check_hec(std::mt19937_64& rng) {
+  for (unsigned n = 0; n < 2000; ++n) {
+    uint64_t field = rng() & kFieldMask;
+    uint64_t structure = hec_encode(field);
+    check(__builtin_popcountll(structure) % 2 == 0, "hec: parity");
+    unsigned flips = n % 4;
+    uint64_t received = structure;
+    while (unsigned(__builtin_popcountll(received ^ structure)) < flips) received ^= uint64_t(1) << (rng() % 64);
+    HecResult result = hec_decode(received);
+    if (flips <= 2) {
+      check(result.valid && result.field == field, "hec: " + std::to_string(flips) + " flips not corrected");
+    } else {
+      check(!result.valid, "hec: three flips accepted");
+    }
+  }
+}
+
+// generator, SerDes and predictor loopback: sync at the second PSync, payload back
+
+void check_loopback(int width, unsigned offset, std::mt19937_64& rng) {
+  LineStream line(rng());
+  line.add_noise(5000);
+  line.add_frames(3, kFieldMask - 1, 0x123456789ull, 0);
+  FrameSpec spec;
+  spec.sfc = 1;
+  spec.ponid = 0x123456789ull;
+  spec.sfc_flip = 0x7;
+  line.add_frame(spec);
+  spec.sfc = 2;
+  spec.sfc_flip = 0x3;
+  spec.errors.clear();
+  for (unsigned cw = 0; cw < kCodewords; ++cw) {
+    for (const SymbolError& error : random_symbol_errors(line.rng(), cw, cw == 9 ? 17 : 2)) spec.errors.push_back(error);
+  }
+  line.add_frame(spec);
+
+  Serdes serdes(line, width, offset, rng());
+  Predictor predictor(width);
+  serdes.start();
+  uint64_t cycle = 0;
+  while (!serdes.exhausted()) predictor.push(serdes.next(cycle++));
+  uint64_t loss_word = serdes.words_since_start();
+  serdes.add_loss(loss_word, 10, Serdes::Loss::kSdLow);
+  for (int i = 0; i < 10; ++i) predictor.push(serdes.next(cycle++));
+  predictor.finish();
+
+  std::string tag = "loopback W=" + std::to_string(width) + " offset " + std::to_string(offset) + ": ";
+  check(predictor.syncs().size() == 1, tag + "sync count");
+  if (predictor.syncs().empty()) return;
+  check(predictor.syncs()[0].line_bit == int64_t(line.frames()[1].line_bit), tag + "sync not at the second PSync");
+  check(predictor.syncs()[0].offset == (5000 + kFrameBits + offset) % unsigned(width), tag + "offset");
+
+  unsigned frames = 0, uncorrectable = 0;
+  for (const PredictedCodeword& codeword : predictor.codewords()) {
+    const TxFrame* frame = line.frame_at(uint64_t(codeword.frame_line_bit));
+    check(frame != nullptr, tag + "codeword from an unknown frame");
+    if (!frame) return;
+    if (codeword.cw_index == 0) ++frames;
+    if (codeword.rs.uncorrectable) {
+      ++uncorrectable;
+      continue;
+    }
+    check(std::memcmp(codeword.delivered.data(), &frame->payload[uint64_t(codeword.cw_index) * kRsK], kRsK) == 0,
+          tag + "payload mismatch in codeword " + std::to_string(codeword.cw_index));
+  }
+  // frames 1, 2 and 4 delivered, frame 3 discarded for its three-flip SFC
+  check(frames == 3, tag + "delivered frames " + std::to_string(frames));
+  check(uncorrectable == 1, tag + "uncorrectable codewords " + std::to_string(uncorrectable));
+  const Counters& counters = predictor.counters();
+  check(counters.frames_discarded == 1 && counters.sfc_hec_fails == 1, tag + "discard count");
+  check(counters.sfc_jumps == 0, tag + "jump after wrap or discard");
+  check(counters.corrected_symbols == 626 * 2, tag + "corrected symbols");
+  uint32_t expected = (1u << kSyncGained) | (1u << kSfcHecFail) | (1u << kPonidChange) | (1u << kSignalLost) |
+                      (1u << kUncorrectable);
+  check(predictor.event_mask() == expected, tag + "events");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::mt19937_64 rng(argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1);
+  std::string mode = argc > 1 ? argv[1] : "check";
+  if (mode == "dump") {
+    std::string dir = argc > 3 ? argv[3] : ".";
+    dump_rs(dir + "/rs_vectors.txt", rng);
+    dump_hec(dir + "/hec_vectors.txt", rng);
+    dump_keystream(dir + "/keystream_vectors.txt", rng);
+    return 0;
+  }
+  check_rs(rng);
+  check_hec(rng);
+  for (int width : {32, 64}) {
+    check_loopback(width, 0, rng);
+    check_loopback(width, unsigned(width) - 1, rng);
+    check_loopback(width, unsigned(rng() % unsigned(width)), rng);
+  }
+  std::printf("model_selftest: %d failures\n", failures);
+  return failures ? 1 : 0;
+}
