@@ -1,0 +1,26 @@
+rtl/hbl_pkg.sv
+rtl/hbl_gf_pkg.sv
+rtl/hbl_regs_pkg.sv
+rtl/hbl_sync.sv
+rtl/hbl_reset_sync.sv
+rtl/hbl_ram_1r1w.sv
+rtl/hbl_aligner.sv
+rtl/hbl_frame_sync.sv
+rtl/hbl_hec_decoder.sv
+rtl/hbl_psbd_decoder.sv
+rtl/hbl_scrambler_lfsr.sv
+rtl/hbl_descrambler.sv
+rtl/hbl_gf_inv_rom.sv
+rtl/hbl_rs_syndrome.sv
+rtl/hbl_rs_keq.sv
+rtl/hbl_rs_syndrome_keq.sv
+rtl/hbl_rs_correct.sv
+rtl/hbl_rs_decoder.sv
+rtl/hbl_ds_delivery.sv
+rtl/hbl_ds_stats.sv
+rtl/hbl_regs_apb.sv
+rtl/hbl_regs_line.sv
+rtl/hbl_regs.sv
+rtl/hbl_onu_phy.sv
+dv/models/fakeregfile_128x64.sv
+dv/top/tb_top_xgspon_w64.sv

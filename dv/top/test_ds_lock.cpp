@@ -1,0 +1,258 @@
+#include <algorithm>
+#include <string>
+#include <vector>
+
+#include "ds_checker.h"
+#include "harness.h"
+
+using namespace ds;
+
+namespace {
+
+constexpr uint64_t kPonid = 0x2A5A5A5A5A5A5ull;
+
+// Schedules a loss of signal from `from` up to a little before `frame` and
+// drops line bits inside it, so that `frame` arrives at `offset`.
+void loss_until(DsBench& bench, uint64_t from, const TxFrame& frame, unsigned offset) {
+  unsigned width = unsigned(bench.width());
+  uint64_t until = bench.serdes.word_of(frame.line_bit) - 300;
+  bench.serdes.add_loss(from, until - from, Serdes::Loss::kSdLow);
+  unsigned current = bench.serdes.offset_of(frame.line_bit);
+  bench.serdes.add_drop(from + 4, (current + width - offset) % width);
+}
+
+std::vector<unsigned> shuffled(Harness& h, unsigned first, unsigned count) {
+  std::vector<unsigned> values;
+  for (unsigned i = 0; i < count; ++i) values.push_back(first + i);
+  for (unsigned i = values.size(); i > 1; --i) std::swap(values[i - 1], values[h.random_below(i)]);
+  return values;
+}
+
+}  // namespace
+
+// Lock from every bit offset, in internal and in compatibility mode: sync at
+// the second PSync, that frame delivered first. Each lock ends with a loss of
+// signal that moves the next frame to another offset.
+HBL_TEST(ds_lock_offsets) {
+  const unsigned width = unsigned(h.width());
+  const unsigned first = unsigned(h.plusarg("first_offset", 0));
+  const unsigned count = std::min(unsigned(h.plusarg("offsets", width)), width - first);
+  const unsigned modes = unsigned(h.plusarg("modes", 3));  // bit 0 internal, bit 1 compatibility
+
+  struct Lock {
+    bool compat;
+    unsigned offset;
+  };
+  std::vector<Lock> plan;
+  for (bool compat : {false, true}) {
+    if (!(modes & (compat ? 2u : 1u))) continue;
+    for (unsigned offset : shuffled(h, first, count)) plan.push_back({compat, offset});
+  }
+  if (plan.empty()) h.fatal("no offsets selected");
+
+  DsBench bench(h, plan[0].offset);
+  bench.serdes.set_slip_latency(unsigned(1 + h.random_below(16)));
+  bench.line.add_noise(uint64_t(width) * 400);
+  bench.line.add_frames(unsigned(2 * plan.size() + 1), h.random() & kFieldMask, kPonid);
+  SyncConfig config;
+  config.compat = plan[0].compat;
+  bench.write_sync_config(config);
+  bench.serdes.start();
+
+  const auto& frames = bench.line.frames();
+  std::vector<uint64_t> expected;
+  uint64_t slips_before = 0;
+  for (size_t k = 0; k < plan.size(); ++k) {
+    const TxFrame& candidate = frames[2 * k];
+    const TxFrame& confirm = frames[2 * k + 1];
+    const TxFrame& next = frames[2 * k + 2];
+    expected.push_back(confirm.line_bit);
+    std::string where = std::string(plan[k].compat ? "compatibility" : "internal") + " mode, offset " +
+                        std::to_string(plan[k].offset);
+
+    // slips are over well before the second PSync
+    bench.run_to_word(bench.serdes.word_of(candidate.line_bit) + 5000);
+    uint64_t confirm_word = bench.serdes.word_of(confirm.line_bit);
+    bench.run_to_word(confirm_word + 4 * bench.words_per_cw());
+    if (plan[k].compat) {
+      uint64_t slips = bench.slip_pulses - slips_before;
+      if (slips != plan[k].offset) {
+        h.fail("ds: " + where + ": " + std::to_string(slips) + " slips issued, the frame needs " +
+               std::to_string(plan[k].offset));
+      }
+      bench.expect_sync_status(2, int(bench.slip_pulses % width), false, where);
+    } else {
+      bench.expect_sync_status(2, int(plan[k].offset), false, where);
+    }
+    const auto& syncs = bench.predictor.syncs();
+    if (plan[k].compat && !syncs.empty() && syncs.back().offset != 0) {
+      h.fail("ds: " + where + ": the confirming PSync arrived at offset " + std::to_string(syncs.back().offset) +
+             " after the slips, not 0");
+    }
+    if (k + 1 == plan.size()) break;
+
+    // lose the signal somewhere in the delivered frame, change offset and mode
+    uint64_t cut = confirm_word + 6 * bench.words_per_cw() + h.random_below(bench.words_per_frame() / 2);
+    loss_until(bench, cut, next, plan[k + 1].offset);
+    bench.run_to_word(cut + 20);
+    bench.expect_sync_status(0, -1, true, "during the loss after " + where);
+    if (plan[k + 1].compat != plan[k].compat) {
+      config.compat = plan[k + 1].compat;
+      bench.write_sync_config(config);
+    }
+    slips_before = bench.slip_pulses;
+  }
+  bench.expect_syncs(expected);
+  bench.finish();
+  bench.report("ds_lock_offsets");
+}
+
+// PSyncs with exactly psync_dist flipped bits lock, with one more they start
+// no candidate, and in sync they count as missing.
+HBL_TEST(ds_psync_distance) {
+  const unsigned width = unsigned(h.width());
+  DsBench bench(h, unsigned(h.random_below(width)));
+
+  // a distance above the build maximum is stored as the maximum
+  if (h.apb_write(kRegSyncCtrl, 0x70)) h.fail("ds: SYNC_CTRL write failed");
+  uint32_t stored = bench.read(kRegSyncCtrl);
+  if (((stored >> 4) & 7) != 4) h.fail("ds: psync_dist 7 reads back as " + std::to_string((stored >> 4) & 7));
+
+  bench.line.add_noise(uint64_t(width) * 400);
+  uint64_t sfc = h.random() & kFieldMask;
+  const unsigned kDistances = 5;
+  for (unsigned distance = 0; distance < kDistances; ++distance) {
+    // no candidate, candidate, sync, missing in sync, present in sync
+    const unsigned flips[5] = {distance + 1, distance, distance, distance + 1, distance};
+    for (unsigned f = 0; f < 5; ++f) {
+      FrameSpec spec;
+      spec.sfc = sfc++ & kFieldMask;
+      spec.ponid = kPonid;
+      spec.psync_flip = random_flips(h, flips[f]);
+      bench.line.add_frame(spec);
+    }
+  }
+
+  SyncConfig config;
+  config.psync_dist = 0;
+  bench.write_sync_config(config);
+  bench.serdes.start();
+  const auto& frames = bench.line.frames();
+  std::vector<uint64_t> expected;
+  for (unsigned distance = 0; distance < kDistances; ++distance) {
+    const TxFrame& sync_frame = frames[5 * distance + 2];
+    const TxFrame& last = frames[5 * distance + 4];
+    expected.push_back(sync_frame.line_bit);
+    bench.run_to_word(bench.serdes.word_of(sync_frame.line_bit) + 4 * bench.words_per_cw());
+    bench.expect_sync_status(2, -1, false, "at distance " + std::to_string(distance));
+    if (distance + 1 == kDistances) break;
+    const TxFrame& next = frames[5 * distance + 5];
+    uint64_t cut = bench.serdes.word_of(last.line_bit) + 3000;
+    loss_until(bench, cut, next, unsigned(h.random_below(width)));
+    bench.run_to_word(cut + 20);
+    config.psync_dist = distance + 1;
+    bench.write_sync_config(config);
+  }
+  bench.run_to_word(bench.serdes.word_of(frames.back().line_bit) + 3000);
+  bench.expect_syncs(expected);
+  bench.finish();
+  bench.report("ds_psync_distance");
+}
+
+// Three decoys per frame at the wrong spacing, some with flipped bits: lock at
+// the second true PSync, first from the start of the line and again after a
+// loss of signal.
+HBL_TEST(ds_decoys) {
+  const unsigned width = unsigned(h.width());
+  DsBench bench(h, unsigned(h.random_below(width)));
+  bench.line.add_noise(uint64_t(width) * 400);
+
+  // Decoy i sits at start + k * step in frame k. Every step is positive, so
+  // no window of one frame length holds two decoys of one sequence. Steps of
+  // one bit and of one word test that only the exact frame spacing confirms.
+  const unsigned kFrames = 10;
+  const uint64_t steps[3] = {1, width, 64 + h.random_below(4000)};
+  uint64_t starts[3];
+  for (unsigned i = 0; i < 3; ++i) {
+    uint64_t span = (kFrameBits - 64 - kPsbdBits - 60000) / 3;
+    starts[i] = kPsbdBits + i * span + h.random_below(span - 2000);
+  }
+  uint64_t sfc = h.random() & kFieldMask;
+  for (unsigned k = 0; k < kFrames; ++k) {
+    FrameSpec spec;
+    spec.sfc = (sfc + k) & kFieldMask;
+    spec.ponid = kPonid;
+    // frame 0 carries decoys but no PSync
+    if (k == 0) spec.psync_flip = random_flips(h, 24);
+    for (unsigned i = 0; i < 3; ++i) {
+      spec.decoys.push_back({starts[i] + k * steps[i], random_flips(h, unsigned(h.random_below(3)))});
+    }
+    bench.line.add_frame(spec);
+  }
+
+  bench.write_sync_config(SyncConfig());
+  bench.serdes.start();
+  const auto& frames = bench.line.frames();
+  bench.run_to_word(bench.serdes.word_of(frames[2].line_bit) + 4 * bench.words_per_cw());
+  bench.expect_sync_status(2, -1, false, "after the second true PSync");
+
+  // relock among the decoys after a loss in frame 4 that ends before frame 6
+  uint64_t cut = bench.serdes.word_of(frames[4].line_bit) + 5000;
+  loss_until(bench, cut, frames[6], unsigned(h.random_below(width)));
+  bench.run_to_word(bench.serdes.word_of(frames[9].line_bit) + 3000);
+  bench.expect_syncs({frames[2].line_bit, frames[7].line_bit});
+  bench.finish();
+  bench.report("ds_decoys");
+}
+
+// More than three decoys per frame over many frames, with a loss of signal
+// every few frames: the block may lock late, but every beat must belong to a
+// frame that the line carried.
+HBL_TEST(ds_decoys_dense) {
+  const unsigned width = unsigned(h.width());
+  const unsigned frame_count = unsigned(h.plusarg("frames", 200));
+  const unsigned loss_every = 20;
+  DsBench bench(h, unsigned(h.random_below(width)));
+  bench.line.add_noise(uint64_t(width) * 400);
+
+  uint64_t sfc = h.random() & kFieldMask;
+  std::vector<int64_t> true_psyncs;
+  for (unsigned k = 0; k < frame_count; ++k) {
+    FrameSpec spec;
+    spec.sfc = (sfc + k) & kFieldMask;
+    spec.ponid = kPonid;
+    unsigned decoys = 4 + unsigned(h.random_below(5));
+    for (unsigned i = 0; i < decoys; ++i) {
+      uint64_t bit = kPsbdBits + h.random_below(kFrameBits - kPsbdBits - 64);
+      spec.decoys.push_back({bit, random_flips(h, unsigned(h.random_below(3)))});
+    }
+    const TxFrame& frame = bench.line.add_frame(spec);
+    true_psyncs.push_back(int64_t(frame.line_bit));
+  }
+
+  // the scoreboard follows a block that locks at the second true PSync and
+  // skips whole frames when the block locks later; the plain model is kept
+  // beside it to report where it would lock
+  bench.predictor.set_oracle(true_psyncs);
+  bench.shadow = std::make_unique<Predictor>(h.width());
+  bench.shadow->set_keep_codewords(false);
+  bench.checker.set_late_lock(true);
+  bench.write_sync_config(SyncConfig());
+  bench.serdes.start();
+
+  const auto& frames = bench.line.frames();
+  for (unsigned k = loss_every; k + 2 < frame_count; k += loss_every) {
+    uint64_t cut = bench.serdes.word_of(frames[k].line_bit) + 4000 + h.random_below(8000);
+    loss_until(bench, cut, frames[k + 1], unsigned(h.random_below(width)));
+  }
+  bench.run_past_frame(frames.back());
+  bench.finish(false);
+
+  unsigned oracle_frames = unsigned(bench.predictor.frames_in_sync());
+  std::printf("ds_decoys_dense: %llu of %u frames delivered (%llu skipped for late lock), model locks %zu, "
+              "oracle locks %zu\n",
+              static_cast<unsigned long long>(bench.checker.frames()), oracle_frames,
+              static_cast<unsigned long long>(bench.checker.skipped_frames()), bench.shadow->syncs().size(),
+              bench.predictor.syncs().size());
+  if (bench.checker.frames() == 0) h.fail("ds: no frame delivered in " + std::to_string(frame_count) + " frames");
+}

@@ -1,0 +1,78 @@
+# make -f dv/top/top.mk BUILD=xgspon_w64 TEST=regs_random SEED=1 SIM=verilator
+# PLUSARGS goes to the test, TRACE=1 adds FST tracing (+trace=FILE).
+
+TOP_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO := $(abspath $(TOP_DIR)/../..)
+
+-include $(REPO)/tools/tools.mk
+
+BUILD ?= xgspon_w64
+TEST ?= regs_random
+SEED ?= 1
+SIM ?= verilator
+PLUSARGS ?=
+TRACE ?= 0
+BUILD_JOBS ?= 2
+TOP_BUILD_ROOT ?= $(abspath $(REPO)/../build/top)
+TOP_FILES ?= $(TOP_DIR)/files.f
+
+BUILDS := xgspon_w64 xgspon_w32 xgpon_w64 xgpon_w32
+ifeq ($(filter $(BUILD),$(BUILDS)),)
+$(error BUILD must be one of: $(BUILDS))
+endif
+
+HBL_W := $(if $(findstring _w32,$(BUILD)),32,64)
+HBL_XGS := $(if $(findstring xgspon,$(BUILD)),1,0)
+
+# the command that verilates and builds a C++ harness, per simulator; others
+# come from the tool include
+VERILATE_verilator ?= verilator
+VERILATE := $(VERILATE_$(SIM))
+
+OBJ_DIR := $(TOP_BUILD_ROOT)/$(BUILD)_$(SIM)
+BIN := $(OBJ_DIR)/Vtb_top
+FILE_LIST := $(OBJ_DIR)/files.f
+LOG_TAG := $(shell printf '%s' '$(strip $(PLUSARGS))' | tr -c 'A-Za-z0-9' '_')
+LOG := $(OBJ_DIR)/$(TEST)_$(SEED)$(if $(LOG_TAG),_$(LOG_TAG)).log
+
+SV_SRCS := $(shell grep -v '^\s*//' $(TOP_FILES) | grep -v tb_top_) dv/top/tb_top_$(BUILD).sv
+SV_PATHS := $(foreach f,$(SV_SRCS),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
+
+# model sources that carry no main() of their own
+MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev/null 2>/dev/null | grep -v '^/dev/null')
+CPP_SRCS := $(wildcard $(TOP_DIR)/*.cpp) $(MODEL_SRCS)
+CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h)
+
+CXX_FLAGS := -O2 -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) -I$(TOP_DIR) -I$(REPO)/dv/model
+VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
+	--top-module tb_top -Wno-fatal --build-jobs $(BUILD_JOBS) -Mdir $(OBJ_DIR) -o Vtb_top
+ifeq ($(TRACE),1)
+CXX_FLAGS += -DHBL_TRACE
+VERILATE_FLAGS += --trace-fst
+endif
+
+RUN_ARGS := +test=$(TEST) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
+
+.PHONY: run build clean
+
+run: $(BIN)
+	@cd $(OBJ_DIR) && ./Vtb_top $(RUN_ARGS) > $(LOG) 2>&1; status=$$?; \
+	  grep -m 5 -E 'Assertion failed|^error' $(LOG); \
+	  grep -E '^(PASS|FAIL) ' $(LOG); echo "log: $(LOG)"; \
+	  grep -q '^PASS $(TEST)\b' $(LOG) && [ $$status -eq 0 ]
+
+build: $(BIN)
+
+$(FILE_LIST): $(TOP_FILES) $(TOP_DIR)/top.mk
+	@mkdir -p $(OBJ_DIR)
+	@printf '%s\n' $(SV_SRCS) > $@
+
+$(BIN): $(FILE_LIST) $(SV_PATHS) $(CPP_SRCS) $(CPP_HDRS)
+	@if [ -z "$(VERILATE)" ]; then echo "no harness build command for SIM=$(SIM)"; exit 1; fi
+	# parallel runs of one build share its folder, so builds take turns
+	cd $(REPO) && flock $(OBJ_DIR)/.build.lock \
+	  $(VERILATE) $(VERILATE_FLAGS) -CFLAGS "$(CXX_FLAGS)" -f $(FILE_LIST) $(CPP_SRCS) \
+	  > $(OBJ_DIR)/build.log 2>&1 || { tail -n 40 $(OBJ_DIR)/build.log; exit 1; }
+
+clean:
+	rm -rf $(OBJ_DIR)
