@@ -262,7 +262,7 @@ module tb_psbd_chain #(
           side.first_cw = (cw == 0);
           side.last_cw = (cw == CWS - 1);
           side.discard = (sfc_flips >= 3);
-          plain = {$urandom, $urandom};
+          plain = W'({$urandom, $urandom});
           line = plain;
           for (int b = W - 1; b >= 0; b--) begin
             logic bit_value;
@@ -284,7 +284,7 @@ module tb_psbd_chain #(
         gap = 1 + int'($urandom % 20);
         losses++;
         for (int i = 0; i < gap; i++) begin
-          drive({$urandom, $urandom}, '0, '0, 1'b0);
+          drive(W'({$urandom, $urandom}), '0, '0, 1'b0);
         end
         restart = 1'b1;
       end
