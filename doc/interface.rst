@@ -181,7 +181,7 @@ Ports
      - last beat of a frame
    * - ``m_axis_tuser``
      - out
-     - 70
+     - 69
      - line
      - ``hbl_ds_tuser_t``, see Delivery
    * - ``grant_req_valid``
@@ -527,7 +527,7 @@ not back to back, because the parity words and the PSBd leave gaps, and there
 is no backpressure. The latency from the SerDes port to the delivery port is
 fixed for a build and a bit offset, and is the same for every codeword.
 
-.. list-table:: ``hbl_ds_tuser_t`` (70 bits, listed from the most significant field)
+.. list-table:: ``hbl_ds_tuser_t`` (69 bits, listed from the most significant field)
    :header-rows: 1
 
    * - Field
