@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 900
 
 RTL_LIST := rtl/hbl_onu_phy.f
 MACRO_MODELS := dv/models/fakeregfile_128x64.sv
@@ -59,11 +59,11 @@ define summary
 	[ $$fail -eq 0 ]
 endef
 
-.PHONY: all ci lint test elab versions clean FORCE
+.PHONY: all ci lint test elab mutants versions clean FORCE
 
 all: ci
 
-ci: $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS)
+ci: $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(OUT)/mutants.result
 	$(call summary,$^)
 
 lint: $(LINT_RESULTS)
@@ -101,6 +101,21 @@ $(HARNESS_ROOT)/%.stamp: FORCE
 	@if env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD=$(basename $*) \
 	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=1 build \
 	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@
+
+# mutants: each drawn row of the table applied to a copy and run against its test
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 }' $(MUTANT_TABLE))
+MUTANT_RESULTS := $(addprefix $(OUT)/mutants/,$(addsuffix .result,$(MUTANT_IDS)))
+
+mutants: $(MUTANT_RESULTS)
+	@bash dv/mutants/run_mutant.sh --summary $(OUT)/mutants $(MUTANT_IDS)
+
+$(OUT)/mutants.result: $(MUTANT_RESULTS)
+	$(call record,mutants,bash dv/mutants/run_mutant.sh --summary $(OUT)/mutants $(MUTANT_IDS))
+
+$(OUT)/mutants/%.result: FORCE
+	@bash dv/mutants/run_mutant.sh $* $(OUT)/mutants > /dev/null
 
 versions:
 	@for tool in $(VERILATOR) $(SLANG) $(TOOL_VERSIONS); do $$tool --version | head -n 1; done
