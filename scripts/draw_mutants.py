@@ -264,7 +264,7 @@ def op_swap_indices(expr, kind):
 
 
 def commutative_terms(expr):
-    """The terms of an expression joined by one commutative operator, in order."""
+    """The sorted terms of an expression joined by one commutative operator."""
     for operator in (" ^ ", " | ", " & ", " && ", " || ", " == ", " != "):
         if operator in expr:
             return sorted(term.strip() for term in expr.split(operator))
