@@ -584,7 +584,9 @@ The bit-error estimate works over an interval of ``BER_INTERVAL`` frames,
 counting delivered and discarded frames. An interval of 0 disables it. The
 error count of an interval is the sum, over the codewords delivered in its
 frames, of the corrected bits plus 128 for each uncorrectable codeword. It
-saturates at 2^32 - 1. At
+saturates at 2^32 - 1. A new ``BER_INTERVAL`` applies to the interval in
+progress, which ends at the next frame if it has already counted that many
+frames. Writing 0 drops the frames and errors counted so far. At
 the end of each interval the count is stored in ``BER_LAST`` and compared
 with the thresholds. Signal fail sets when the count is at least ``SF_SET``
 and clears when it is at most ``SF_CLEAR``. Signal degrade works the same way

@@ -357,7 +357,8 @@ void Predictor::interval_frame(uint64_t errors) {
   ++interval_frames_;
   interval_errors_ += errors;
   if (interval_frames_ < stats_cfg_.ber_interval) return;
-  uint32_t count = uint32_t(interval_errors_);
+  // the count saturates at 2^32 - 1
+  uint32_t count = interval_errors_ > 0xFFFFFFFFull ? 0xFFFFFFFFu : uint32_t(interval_errors_);
   counters_.ber_last = count;
   raise(kIntervalDone);
   if (!sf_ && count >= stats_cfg_.sf_set) {
