@@ -490,9 +490,12 @@ line reset, modulo W, which again gives the offset of the frame relative to
 the deserializer's original word boundary. With the default confirm count
 sync is declared at the second PSync from any initial offset in both modes.
 
-The mode, the match distance and the confirm and loss counts follow the
-register while the state is hunt and are held otherwise, so a change takes
-effect from the next hunt. A missing PSync that ends sync also raises
+The mode and the match distance follow the register while the state is
+hunt. The confirm and loss counts follow it while the state is hunt and are
+also taken in the word in which sync is lost. All four are held otherwise,
+so a change takes effect from the next hunt. Because the comparison is
+pipelined, a new match distance applies only to words compared after it is
+taken. A missing PSync that ends sync also raises
 PSYNC_MISSED, and the word in which sync is lost is already searched for new
 candidates.
 

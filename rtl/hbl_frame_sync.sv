@@ -316,7 +316,9 @@ module hbl_frame_sync #(
       cw_word_q <= cw_word_d;
       cw_index_q <= cw_index_d;
       tag_q <= tag_d;
-      if (state_q == HBL_SYNC_HUNT) begin
+      // the counts are also taken in the word where sync is lost, as a
+      // candidate found there never passes through hunt
+      if (state_q == HBL_SYNC_HUNT || frame_lost) begin
         confirm_q <= (ctrl.confirm_count == '0) ? CONFIRM_BITS'(1) : ctrl.confirm_count;
         loss_limit_q <= (ctrl.loss_count == '0) ? MISSED_BITS'(1) : ctrl.loss_count;
       end
