@@ -60,6 +60,25 @@ Downstream cover points
      - ``ds_truncation``, ``delivery_w32``, ``delivery_w64``
    * - keystream against NumPy for several seeds and reseeds
      - ``scrambler_w32``, ``scrambler_w64``
+   * - bit-slip mode at every slip latency from 1 to 16, losses while
+       slipping, decoys in bit-slip mode
+     - ``probe_sync_compat_slips``, ``probe_sync_compat_decoy``
+   * - loss of signal and one-cycle signal-detect glitches at the PSync,
+       the PSBd, codeword 0 and codeword 626, transition-free runs of
+       exactly the programmed length and one less
+     - ``probe_sync_los_edges``, ``probe_sync_flat_runs``,
+       ``probe_back_loss_edges``
+   * - confirm counts 0 to 7 and loss counts 0 to 15, settings held in sync
+       and taken in the word where sync is lost
+     - ``probe_sync_counts``, ``probe_sync_ctrl_held``,
+       ``probe_sync_lof_relock``
+   * - SFC jump after the wrap, PON-ID change with a failing HEC, discarded
+       confirming frame
+     - ``probe_sync_sfc_edges``
+   * - bit-error intervals of 1 to 3 frames landing exactly on the set and
+       clear thresholds, interval changes while running
+     - ``probe_back_ber_int1``, ``probe_back_ber_int2``,
+       ``probe_back_ber_int3_w32``, ``probe_back_interval_change``
 
 Register and reset cover points
 -------------------------------
@@ -82,7 +101,12 @@ Register and reset cover points
    * - stopped line clock, time-out, pending and recovery (SR-3)
      - ``line_clock_stop``, ``regs``
    * - interrupt enable, write-one-to-clear, and a clear meeting a new event
-     - ``irq``, ``regs``
+     - ``irq``, ``regs``, ``probe_back_irq_w1c``
+   * - APB traffic during delivery, snapshot consistency, SFC capture
+       across a carry into bit 32
+     - ``probe_back_apb_traffic``, ``regs_traffic``
+   * - line reset during delivery and around the last beat
+     - ``probe_back_line_reset``
 
 Planned tests
 -------------
