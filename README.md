@@ -146,3 +146,8 @@ on their own; `make mutants` is part of `make ci`.
   domain has been seen running for nine line cycles. With a line clock
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
+- The reference model takes the synchronizer settings when each candidate
+  is created, while the specification holds the mode and match distance
+  from the end of hunt. The two differ only when `SYNC_CTRL` is written
+  during pre-sync, or written during sync and followed by a relock without
+  a hunt word; no test writes it at those times.
