@@ -1,5 +1,6 @@
 include tools/tools.mk
 include tools/synth.mk
+include dv/coverage.mk
 
 BUILDS := xgpon_w32 xgpon_w64 xgspon_w32 xgspon_w64
 OUT := build

@@ -3,7 +3,7 @@
 #        dv/run_test.sh --harness LIST SIM_TAG
 #        dv/run_test.sh OUTDIR NAME.RUNNER
 # reads TEST_LIST, PYTHON, VERILATOR, SIM_TAG, SIM_RUN, TEST_TIMEOUT and
-# HARNESS_ROOT
+# HARNESS_ROOT, and for coverage runs VERILATOR_EXTRA and COVERAGE_DIR
 
 # The record OUTDIR/NAME.RUNNER.result is one line starting with PASS or FAIL.
 # The script exits 0 once it is written, so the other tests still run.
@@ -16,6 +16,8 @@ sim_tag=${SIM_TAG:-}
 sim_run=${SIM_RUN:-}
 timeout_default=${TEST_TIMEOUT:-300}
 harness_root=${HARNESS_ROOT:-$PWD/build/top}
+read -r -a verilator_extra <<< "${VERILATOR_EXTRA:-}"
+coverage_dir=${COVERAGE_DIR:-}
 
 # test ids: two per testbench or harness test, one per script
 if [[ ${1:-} == --ids ]]; then
@@ -90,7 +92,9 @@ body() {
       fi
       if [[ $runner == verilator ]]; then
         "$verilator" --binary --timing --assert --x-initial unique --x-assign unique \
-          -j 1 -Mdir "$work/obj" -f "$dir/files.f" --top "$top" "${params[@]}"
+          -j 1 -Mdir "$work/obj" -f "$dir/files.f" --top "$top" "${params[@]}" \
+          "${verilator_extra[@]}"
+        [[ -z $coverage_dir ]] || plusargs+=("+verilator+coverage+file+$coverage_dir/$id.dat")
         "$work/obj/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "${plusargs[@]}"
       else
         $sim_run "$work" "$seed" "$top" -f "$dir/files.f" "${params[@]}" "${plusargs[@]}"
@@ -106,7 +110,7 @@ body() {
       fi
       env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD="$build" TEST="$test" \
         SEED="$seed" SIM="$runner" TOP_BUILD_ROOT="$harness_root" \
-        PLUSARGS="${plusargs[*]}" run
+        PLUSARGS="${plusargs[*]}" ${coverage_dir:+COVERAGE_FILE="$coverage_dir/$id.dat"} run
       ;;
     py)
       "$python" "${words[0]}" "$work" "${words[@]:1}"

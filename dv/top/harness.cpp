@@ -9,6 +9,9 @@
 
 #include "Vtb_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #ifdef HBL_TRACE
 #include "verilated_fst_c.h"
 #endif
@@ -343,6 +346,9 @@ Harness::Harness(int argc, char** argv) : core_(std::make_unique<HarnessCore>())
 
 Harness::~Harness() {
   if (core_ && core_->top) core_->top->final();
+#if VM_COVERAGE
+  if (core_ && core_->context) core_->context->coveragep()->write();
+#endif
 #ifdef HBL_TRACE
   if (core_ && core_->trace) core_->trace->close();
 #endif

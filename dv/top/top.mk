@@ -1,5 +1,7 @@
 # make -f dv/top/top.mk BUILD=xgspon_w64 TEST=regs_random SEED=1 SIM=verilator
 # PLUSARGS goes to the test, TRACE=1 adds FST tracing (+trace=FILE).
+# VERILATOR_EXTRA adds build options and COVERAGE_FILE names the coverage data
+# of the run. Both are empty for normal runs.
 
 TOP_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO := $(abspath $(TOP_DIR)/../..)
@@ -50,8 +52,14 @@ ifeq ($(TRACE),1)
 CXX_FLAGS += -DHBL_TRACE
 VERILATE_FLAGS += --trace-fst
 endif
+ifneq ($(VERILATOR_EXTRA),)
+VERILATE_FLAGS += $(VERILATOR_EXTRA)
+endif
 
 RUN_ARGS := +test=$(TEST) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
+ifneq ($(COVERAGE_FILE),)
+RUN_ARGS += +verilator+coverage+file+$(COVERAGE_FILE)
+endif
 
 .PHONY: run build clean
 
