@@ -83,8 +83,9 @@ one runs each step are described in `tools/README.rst`.
 | RS decode latency, the same for every codeword (limit 3P) | 163 cycles (limit 186) | 85 cycles (limit 93) | `make test ONLY='rs_%'` |
 | 20 frames with 16 symbol errors in every codeword, delivered bit-identical to the model | passed, both builds | passed, both builds | `make test ONLY='ds_throughput_%'` |
 | sync at the second PSync from every bit offset, internal and bit-slip mode | passed, both builds | passed, both builds | `make test ONLY='ds_lock_offsets_%'` |
-| three decoys per frame, sync at the second true PSync | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_decoys_%'` |
-| 200 frames with four to eight decoys per frame, no false lock | | passed (XGS-PON) | `make test ONLY='ds_decoys_dense.%'` |
+| three decoys per frame, sync at the second true PSync | passed, both builds | passed, both builds | `make test ONLY='ds_decoys_x%'` |
+| 200 frames with four to eight decoys per frame, no false lock | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_decoys_dense%'` |
+| signal loss at every word of a codeword, TLAST and truncated on the last complete codeword | passed, both builds | passed, both builds | `make test ONLY='ds_truncation%'` |
 | planted faults killed by their tests | 30 of 30 | | `make mutants` |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
@@ -118,7 +119,9 @@ The worst path of the whole design after the layout estimate lies in the RS
 key-equation solver at both widths.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
-ONLY='name.%'` runs a subset. `make synth` and `make mutants` can also be run
+ONLY='name.%'` runs a subset. Every unit testbench and top-level test runs
+under both Verilator and the simulator. `make ci` took 27 minutes on 8
+cores from a clean clone. `make synth` and `make mutants` can also be run
 on their own; `make mutants` is part of `make ci`.
 
 ## Known issues
