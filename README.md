@@ -87,6 +87,7 @@ one runs each step are described in `tools/README.rst`.
 | 200 frames with four to eight decoys per frame, no false lock | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_decoys_dense%'` |
 | signal loss at every word of a codeword, TLAST and truncated on the last complete codeword | passed, both builds | passed, both builds | `make test ONLY='ds_truncation%'` |
 | planted faults killed by their tests | 30 of 30 | | `make mutants` |
+| RTL line and branch coverage over the 87 Verilator runs, both widths merged | 95.9 % of lines, 99.2 % of branches | | `make coverage` |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
@@ -133,8 +134,13 @@ on their own; `make mutants` is part of `make ci`.
   the specification, and their tests are listed in `doc/test_plan.rst`.
 - The time-of-day unit is not built. `pps`, `tod_sec` and `tod_ns` are held
   at 0, and the timestamp target is not measured.
-- Coverage and formal proofs are not run yet. They join CI once every unit
-  runs at the top level.
+- Coverage is measured by `make coverage` but is not part of CI yet, and
+  has no exclusions. Of the lines not covered, 20 are table-building
+  functions that run only at elaboration, one is the unreachable default of
+  the clock-crossing state machine, and the saturation of the bit-error
+  count is never reached. The flop and multi-bank forms of `hbl_ram_1r1w`
+  are not elaborated by any test. Formal proofs are not written yet. Both
+  join CI once every unit runs at the top level.
 - No layout has been run (`make pnr` does not exist yet), so the timing
   figures above are synthesis estimates and hold time is not checked.
 - The simulator runs the tests in four states from unknown values; the
