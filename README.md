@@ -135,10 +135,10 @@ on their own; `make mutants` is part of `make ci`.
 - The time-of-day unit is not built. `pps`, `tod_sec` and `tod_ns` are held
   at 0, and the timestamp target is not measured.
 - Coverage is measured by `make coverage` but is not part of CI yet, and
-  has no exclusions. Of the lines not covered, 20 are table-building
-  functions that run only at elaboration, one is the unreachable default of
-  the clock-crossing state machine, and the saturation of the bit-error
-  count is never reached. The flop and multi-bank forms of `hbl_ram_1r1w`
+  has no exclusions. The lines not covered are the unreachable default of
+  the clock-crossing state machine and table-building functions that run
+  only at elaboration, and the one branch not covered is the saturation of
+  the bit-error count. The flop and multi-bank forms of `hbl_ram_1r1w`
   are not elaborated by any test. Formal proofs are not written yet. Both
   join CI once every unit runs at the top level.
 - No layout has been run (`make pnr` does not exist yet), so the timing
