@@ -137,8 +137,8 @@ on their own; `make mutants` is part of `make ci`.
 - Coverage is measured by `make coverage` but is not part of CI yet, and
   has no exclusions. The lines not covered are the unreachable default of
   the clock-crossing state machine and table-building functions that run
-  only at elaboration, and the one branch not covered is the saturation of
-  the bit-error count. The flop and multi-bank forms of `hbl_ram_1r1w`
+  only at elaboration. Outside those functions, the one branch not covered
+  is the saturation of the bit-error count. The flop and multi-bank forms of `hbl_ram_1r1w`
   are not elaborated by any test. Formal proofs are not written yet. Both
   join CI once every unit runs at the top level.
 - No layout has been run (`make pnr` does not exist yet), so the timing
