@@ -8,8 +8,11 @@ and delivers the XGTC frame on an AXI4-Stream master. Registers are reached
 over APB4. This document specifies what is seen at the ports and registers.
 Where it is silent on an internal detail, the detail is free.
 
-The upstream burst path and the time-of-day unit are not part of the current
-release. Their ports exist with the idle values given below.
+Upstream, it sends a burst for every grant that the framing sublayer passes
+in, timed from the arrival of the downstream frame and built bit exactly with
+preamble, delimiter, RS(248,232) parity and scrambling. A time-of-day unit
+keeps the local time, drives a 1PPS output and timestamps the arrival of a
+programmed superframe.
 
 Builds and parameters
 ---------------------
@@ -305,38 +308,6 @@ Ports
      - APB
      - combined interrupt, level, active high
 
-In the current release the upstream and time-of-day outputs hold their idle
-values at all times: ``tx_data``, ``tx_en``, ``grant_req_ready``,
-``grant_rsp_valid``, ``grant_rsp``, ``s_axis_tready``, ``pps``, ``tod_sec``
-and ``tod_ns`` are 0. No grant or payload transfer is accepted.
-
-Upstream rules
-~~~~~~~~~~~~~~
-
-The upstream path is built in a later release. These rules of its ports are
-fixed now, so that the framing sublayer can be designed against them.
-
-Every accepted grant first gets a verdict on ``grant_rsp`` when it is checked
-at the head of the queue: ISSUED, or a final rejection (LATE, OVERLAP,
-BAD_FRAME, BAD_PROFILE or FLUSHED). An issued grant later gets exactly one
-final outcome (SENT, UNDERRUN or ABANDONED). Verdicts come in grant order,
-outcomes of issued grants come in grant order, and a grant's verdict comes
-before its outcome. The payload source sends one TLAST-delimited packet for
-each issued grant, in verdict order, and none for a rejected grant, so a
-rejected grant never holds up the payload of the grants behind it.
-
-Loss of frame or of signal invalidates the frame timing of every frame
-received before it. A grant whose frame was received before the loss is
-rejected as BAD_FRAME, and ``tx_en`` stays low from the loss until sync is
-declared again.
-
-A line reset cancels every outstanding grant and packet without a response.
-``line_active`` tells the sublayer that this happened. After it rises again,
-the source starts with a new packet and forgets the grants it had submitted.
-
-When the line clock stops, ``tx_en`` is forced low from the APB domain
-without waiting for a line clock edge, so the laser cannot stay on.
-
 Line format
 -----------
 
@@ -601,6 +572,365 @@ All counters are 32 bits, wrap at 2^32 and are cleared by a line reset.
 Writing 1 to ``SNAPSHOT`` bit 0 copies every counter, in one line cycle, into
 the registers that software reads, so a set of reads is consistent.
 
+Upstream burst path
+-------------------
+
+The upstream path sends one burst for each grant that the framing sublayer
+passes in. It times the burst from the arrival of the downstream frame that
+carried the grant, fetches the burst's payload over the payload stream, adds
+preamble, delimiter and RS(248,232) parity, scrambles it and places it bit
+exactly in the transmit words.
+
+Time base
+~~~~~~~~~
+
+Edges of ``clk_line`` are counted. The receive word sampled at edge e holds
+line bits eW to eW + W - 1, bit W-1 of ``rx_data`` being line bit eW. The
+arrival of a frame is the line bit of its PSync's first bit,
+T = eW + o, where e is the edge that sampled the receive word holding that
+bit and o is ``SYNC_STATUS.bit_offset`` for the frame. In compatibility mode
+the PSync is at position 0 of the slipped word and o is still the reported
+offset (the slip count modulo W), so T keeps the same meaning in both modes.
+
+An upstream bit lasts R line bits, with R = 1 in the XGS-PON build and R = 4
+in the XG-PON build. The transmit time of edge e is tau(e) = eW / R upstream
+bits.
+
+- XGS-PON: the transmit word sampled at edge e holds upstream bits tau(e) to
+  tau(e) + W - 1, bit W-1 of ``tx_data`` first.
+- XG-PON: the gearbox takes a transmit word only at an edge with
+  ``tx_strobe`` high. The word taken at such an edge e holds upstream bits
+  tau(e) to tau(e) + W - 1, and each of its bits lasts four line bits.
+  ``tx_strobe`` must be high at every fourth edge and low at the others, at a
+  phase the block does not choose. The block follows the last strobe it has
+  seen. ``tx_data`` and ``tx_en`` change only right after an edge with the
+  strobe high, and only their values at strobe edges are defined. Until the
+  first strobe after a line reset, and for four strobes after a change of
+  phase, ``tx_en`` is 0.
+
+Upstream words are 4 bytes, so one upstream word is 32 upstream bits. Grant
+start times and lengths are counted in upstream words. The upstream frame
+is 125 µs long: 38,880 words in XGS-PON and 9,720 words in XG-PON.
+
+Grant descriptor
+~~~~~~~~~~~~~~~~
+
+.. list-table:: ``hbl_grant_req_t`` (110 bits, listed from the most significant field)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 8
+     - returned with every response to the grant
+   * - ``sfc_low``
+     - 8
+     - SFC bits 7 to 0 of the downstream frame whose bandwidth map carried
+       the grant
+   * - ``start``
+     - 16
+     - start time, upstream words from the start of the upstream frame
+   * - ``length``
+     - 16
+     - payload length in upstream words, parity not included
+   * - ``profile``
+     - 3
+     - burst profile
+   * - ``fec_on``
+     - 1
+     - the payload is sent with RS(248,232) parity
+   * - ``seed``
+     - 58
+     - scrambler preset for the burst
+
+A grant is accepted at an edge with ``grant_req_valid`` and ``grant_req_ready``
+high. ``grant_req_ready`` is high while the grant queue has room, which is
+``max_grants`` times (``max_eqd_frames`` + 1) grants, and is low while the
+line domain is in reset, while ``US_CTRL.enable`` is 0 and while a flush is
+in progress. One grant can be accepted at every edge.
+
+Frame timing
+~~~~~~~~~~~~
+
+The block keeps the timing of the last ``max_eqd_frames`` + 2 downstream
+frames that were received in sync with an SFC that passed HEC. For each it
+holds SFC bits 7 to 0, the arrival T and the values of ``RESPONSE_TIME`` and
+``EQ_DELAY`` in force when the frame's PSBd was decoded. A write to either
+register whose APB access completes before the edge that samples the word
+holding the frame's PSync first bit applies to that frame. A write whose
+access starts 64 or more line cycles after that edge applies from the next
+frame. Writes in between apply to one or the other.
+
+The upstream frame of downstream frame n starts at line bit
+T(n) + RESPONSE_TIME(n) + EQ_DELAY(n), with the two register values held
+for frame n. A grant of frame n with start
+s sends the first bit of its preamble at upstream bit
+
+::
+
+    u0 = ceil((T(n) + RESPONSE_TIME(n) + EQ_DELAY(n)) / R) + 32 s
+
+so in XG-PON the upstream frame start is rounded up to the next upstream bit.
+Loss of sync (FRAME_LOST, or SIGNAL_LOST in sync) drops every entry, so a grant
+for a frame received before the loss is rejected as BAD_FRAME, and ``tx_en``
+stays 0 from the loss until a frame received after sync is declared again
+is used.
+
+Burst
+~~~~~
+
+A burst is this sequence of bits, sent without a gap from u0 on:
+
+1. the preamble: the profile's 64-bit preamble pattern, bit 63 first,
+   repeated ``repeats`` times (0 to 255);
+2. the profile's 64-bit delimiter, bit 63 first;
+3. the payload: the ``length`` words of the grant's payload packet, each word
+   bit 31 first. With ``fec_on`` the payload is cut into codewords of 58 words,
+   the last of which can be shorter, and each codeword is followed by its 4
+   parity words.
+4. Part 3 is scrambled. It is XORed with the keystream of the x^58 + x^39 + 1
+   scrambler, restarted for every burst, whose first 58 bits are the
+   descriptor's ``seed`` bit 57 down to bit 0, and k(n) = k(n-39) XOR k(n-58)
+   after that. The preamble and delimiter are not scrambled.
+
+The parity of a codeword of 58 words is that of RS(248,232), which is
+RS(255,239) shortened by seven leading zero symbols, over the field and with
+the bit order of the downstream code and the generator polynomial the product
+of (x - α^i) for i = 0 to 15. A short final codeword of m words (1 to 57) is
+shortened further by zero prefix: its parity is that of 239 - 4m zero bytes
+followed by its 4m data bytes, and nothing of the prefix is sent.
+
+With r repeats, L words and C = ceil(L / 58) codewords, the burst has
+B = 64 (r + 1) + 32 (L + 4C) bits with ``fec_on`` and 64 (r + 1) + 32 L
+without. Its last bit is u1 = u0 + B - 1. ``tx_en`` is 1 for the upstream bits
+u0 - ``lead`` to u1 + ``lag`` (``LASER_CTRL``), and ``tx_data`` carries the
+burst's bits at u0 to u1. Every other bit of ``tx_data``, the lead and lag
+included, is 0, and ``tx_en`` is 0 outside every burst's window.
+
+The burst words of a burst are its bits cut into W-bit words from u0 on:
+burst word k holds burst bits kW to kW + W - 1.
+
+Payload stream
+~~~~~~~~~~~~~~
+
+The payload source sends one packet, delimited by ``s_axis_tlast``, for each
+grant with an ISSUED verdict, in verdict order, and none for a rejected grant.
+A beat carries 2W/32 words. The first word of a beat is in bits 2W-1 to 2W-32
+and its ``s_axis_tkeep`` bit is the most significant one. Every beat but the
+last of a packet keeps all its lanes. The last beat keeps its first j lanes,
+0 <= j <= 2W/32, so a packet can end with a beat that carries no word.
+
+``s_axis_tready`` is high only while the packet of a grant whose ISSUED verdict
+has been given is being received or discarded, and there is room in the
+block's payload buffer. The buffer is filled from the ISSUED verdict on, in
+packet order, so the packets of several issued grants can be taken ahead of
+their bursts.
+
+Payload word i of a burst, in packet order, must be accepted in time. It is
+in time when the beat carrying it was accepted at an edge no later than
+e_k - M, where k is the burst word holding the word's first bit and e_k is the
+edge at which the transmit word holding burst word k's first bit is taken.
+M is 16 in XGS-PON and 64 in XG-PON. The first word that is not in time, and
+every word after it in the burst, is sent as 0, so the parity and scrambling
+are those of the zero words, and the burst's outcome is UNDERRUN. A packet
+shorter than ``length`` words also makes the missing words 0 with outcome
+UNDERRUN. A packet longer than ``length`` words has its further words
+discarded. The rest of every packet whose burst underran, was abandoned or
+ended is consumed up to its TLAST and discarded, so the packets of later
+grants never slip.
+
+A source that has each packet ready when its grant's ISSUED verdict is given,
+and drives ``s_axis_tvalid`` high in at least 8 of every 16 consecutive
+cycles in which ``s_axis_tready`` is high, never underruns for any grant that
+passed its checks with the minimum ``ISSUE_LEAD``.
+
+Grant checks and issue
+~~~~~~~~~~~~~~~~~~~~~~
+
+Grants are checked one at a time in the order they were accepted. Grant k,
+accepted at edge a(k), is checked at edge c(k) = max(a(k) + 8, v(k-1) + 1),
+where v(k-1) is the edge at which the previous grant's verdict was on
+``grant_rsp``. With u0 as above (computed from the table entry of its frame),
+u1 from the profile in force at c(k), and I = u0 - ``lead`` - ``ISSUE_LEAD``,
+the checks are, in this order, and the first that holds gives the verdict:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Condition
+   * - BAD_FRAME
+     - no table entry has the grant's ``sfc_low``, or ``start`` is not below
+       the upstream frame length, or ``length`` is 0 or above the upstream
+       frame length
+   * - BAD_PROFILE
+     - ``profile`` is not below ``PROFILE_COUNT``
+   * - LATE
+     - I < tau(c(k))
+   * - OVERLAP
+     - u0 - ``lead`` <= u1(p) + ``lag``, or u0 < u0(p) + 8W, where p is the
+       last grant issued since the last flush
+   * - ISSUED
+     - none of the above
+
+A rejected grant's verdict is on ``grant_rsp`` at edge c(k). A grant that
+passes is issued, and its ISSUED verdict given, at the first edge v >= c(k)
+with tau(v) >= I at which the block holds fewer than four issued bursts whose
+``tx_en`` window has not ended. The ``lead`` and ``lag`` in force at c(k),
+and the profile bank active at c(k), are used for the grant's burst.
+Because the burst window of an issued grant must end before the next one
+begins, and each burst begins at least 8W upstream bits after the previous
+one, bursts never reorder or overlap.
+
+Responses
+~~~~~~~~~
+
+``grant_rsp`` carries ``hbl_grant_rsp_t`` (``tag``, ``status``,
+``length_mismatch``) and is valid at an edge with ``grant_rsp_valid`` high.
+Every accepted grant gets exactly one verdict, ISSUED or a rejection (LATE,
+OVERLAP, BAD_FRAME, BAD_PROFILE or FLUSHED). Every issued grant later gets
+exactly one outcome: SENT, UNDERRUN or ABANDONED. ``length_mismatch`` is 1 on
+an outcome whose packet did not hold exactly ``length`` words, and 0 on every
+verdict. Verdicts come in grant order, outcomes come in grant order, and a
+grant's verdict comes before its outcome. When a verdict and an outcome are
+due at the same edge, the verdict is given and the outcome follows at a later
+edge, so verdict edges are exactly as given above.
+
+The outcome is given once it is final: after the last bit of the burst's
+``tx_en`` window has been taken and its packet has been consumed up to TLAST.
+
+Flush and loss of sync
+~~~~~~~~~~~~~~~~~~~~~~
+
+Loss of sync, or ``US_CTRL.enable`` written to 0, starts a flush. Let X be
+the edge that sampled the first lost receive word (``rx_sd`` low, or the word
+completing a run without transitions) or the word that should have carried
+the first bit of the PSync whose absence ended sync, or the edge at which the
+line-domain write of ``US_CTRL`` took effect. From edge X + 48 on,
+``tx_en`` is 0 until a new grant is issued. Every grant accepted and not yet
+given a verdict is answered FLUSHED, in order, and every issued grant whose
+``tx_en`` window had not ended when the block took the loss is answered
+ABANDONED, in order, once its packet has been consumed to TLAST. A burst cut
+by the loss sends its bits and ``tx_en`` as usual up to some edge before
+X + 48 and 0 from there on. A grant accepted before X + 48 may be flushed or
+checked. ``grant_req_ready`` is low during the flush. The flush ends when
+every flushed grant has had its verdict.
+
+A line reset cancels every grant and packet without a response. While the
+line domain is in reset ``tx_en``, ``grant_req_ready``, ``grant_rsp_valid``
+and ``s_axis_tready`` are 0. ``line_active`` tells the framing sublayer that
+this happened. After it rises again the source starts with a new packet and
+forgets the grants it had submitted.
+
+When the line clock stops, ``tx_en`` is forced to 0 from the APB domain,
+without waiting for a line clock edge, within 32 ``pclk`` cycles of the last
+line clock edge, and ``CDC_STATUS.line_stopped`` is set. The force is
+released when the line clock has run again for 32 ``pclk`` cycles.
+
+Burst profiles
+~~~~~~~~~~~~~~
+
+The profile table has two banks of ``profiles`` entries. Each entry holds a
+64-bit preamble pattern, a repeat count and a 64-bit delimiter. Software
+writes and reads the shadow bank at ``PROFILE_BASE`` and makes it active by
+writing ``PROFILE_BANK.commit``. The previously active bank becomes the
+shadow bank, with the contents it had. A grant uses the bank active at its
+check edge c(k). A commit whose APB access completes before c(k) applies to
+the grant; one whose access starts after c(k) does not.
+
+A checked grant refers to its bank from c(k) until its response is final (a
+rejection or an outcome). While any grant refers to the shadow bank,
+``PROFILE_BANK.pending`` reads 1, and writes to the shadow bank and commits
+are ignored.
+
+Time of day
+-----------
+
+The time-of-day unit keeps a local time as seconds (48 bits), nanoseconds
+(30 bits, 0 to 999,999,999) and a fraction of a nanosecond in units of
+2^-44 ns. At every line clock edge it adds the increment ``TOD_INCR``, a
+48-bit value in units of 2^-44 ns, carrying into the seconds when the
+nanoseconds reach 10^9. The reset value of the increment is the nominal line
+clock period, rounded to the nearest unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Line clock
+     - ``TOD_INCR`` reset value
+   * - W = 32
+     - 311.04 MHz
+     - 0x3370B96A673E (3.2150205761 ns)
+   * - W = 64
+     - 155.52 MHz
+     - 0x66E172D4CE7C (6.4300411523 ns)
+
+The rounding error drifts by less than 0.25 ns a day at either clock.
+
+Let t(e) be the time, fraction included, as ``tod_sec`` and ``tod_ns`` show
+it at edge e. Normally t(e + 1) = t(e) + ``TOD_INCR``. Software changes the
+time with three commands of ``TOD_CTRL``, each applied at one edge, so each
+is atomic against the APB crossing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect at the edge e at which it is applied
+   * - ``rate``
+     - the staged increment ``TOD_INCR`` becomes the one in force; it is
+       first added at edge e
+   * - ``set``
+     - t(e + 1) is ``TOD_SET_SEC`` and ``TOD_SET_NS`` with a zero fraction
+   * - ``step``
+     - t(e + 1) = t(e) + increment + ``TOD_STEP`` ns, where ``TOD_STEP`` is a
+       signed value of magnitude below 10^9, with the carry or borrow across
+       the second taken into the seconds (modulo 2^48)
+
+A write that sets both ``set`` and ``step`` applies the set only. ``rate`` can
+be combined with either. The staged registers can be written at any time and
+take effect only through these commands.
+
+``pps`` is 1 at exactly the edges at which ``tod_sec`` is one more than at the
+previous edge because the nanoseconds carried, whether by the increment or by
+a step. A set never raises ``pps``, and a step that moves the time back
+across a second boundary does not either.
+
+Capture
+~~~~~~~
+
+Software writes a superframe count to ``TOD_CAP_SFC`` and arms the capture
+with ``TOD_CTRL.arm``, which also clears ``done`` and ``missed``. While armed,
+each frame received in sync whose SFC passes HEC is compared with it:
+
+- When the SFC equals ``TOD_CAP_SFC``, the time of its PSync's first bit is
+  committed to ``TOD_CAP_SEC``, ``TOD_CAP_NS`` and ``TOD_CAP_FRAC``,
+  ``TOD_CAP_STATUS.done`` is set, the capture is disarmed and TOD_CAPTURE is
+  raised.
+- When the SFC lies past it, (SFC - ``TOD_CAP_SFC``) modulo 2^51 being 1 to
+  2^50, ``missed`` is set, the capture is disarmed and TOD_CAPTURE is raised.
+  This happens at the first valid SFC after a jump past the programmed
+  superframe, and at the first valid SFC after that superframe's own frame
+  failed HEC.
+
+Loss of sync while armed also sets ``missed``, disarms and raises
+TOD_CAPTURE.
+
+The committed time is t(e) + floor(o x increment / W), in units of 2^-44 ns,
+with the carry into the nanoseconds and seconds, where e is the edge that
+sampled the receive word holding the PSync's first bit, o is the frame's bit
+offset as for the frame arrival T, and the increment is the one added at
+edge e. It is the time at which that bit crossed the receive port, and it is
+exact when no command of ``TOD_CTRL`` takes effect from 64 cycles before
+edge e to 64 cycles after it. The committed values are held until the next
+arm, so software reads a consistent set without a snapshot.
+
+A line reset sets the time to 0, the increment to its reset value and
+disarms the capture. An APB reset leaves the time of day running and the
+capture armed.
+
 Registers
 ---------
 
@@ -746,9 +1076,139 @@ Register map
      - WO
      - line
      - 0
-   * - 0x180 to 0x1A8
+   * - 0x180 to 0x1CC
      - counters
      - RO
+     - line
+     - 0
+   * - 0x200
+     - ``US_CTRL``
+     - RW
+     - line
+     - 0
+   * - 0x204
+     - ``EQ_DELAY``
+     - RW
+     - line
+     - 0
+   * - 0x208
+     - ``RESPONSE_TIME``
+     - RW
+     - line
+     - 0x000550CD
+   * - 0x20C
+     - ``LASER_CTRL``
+     - RW
+     - line
+     - 0x00400040
+   * - 0x210
+     - ``ISSUE_LEAD``
+     - RW
+     - line
+     - 0x00002000
+   * - 0x214
+     - ``PROFILE_COUNT``
+     - RW
+     - line
+     - build
+   * - 0x218
+     - ``US_STATUS``
+     - RO
+     - line
+     - 0
+   * - 0x21C
+     - ``PROFILE_BANK``
+     - RW
+     - line
+     - 0
+   * - 0x300
+     - ``TOD_CTRL``
+     - WO
+     - line
+     - 0
+   * - 0x304
+     - ``TOD_SEC_LO``
+     - RO
+     - line
+     - 0
+   * - 0x308
+     - ``TOD_SEC_HI``
+     - RO
+     - line
+     - 0
+   * - 0x30C
+     - ``TOD_NS``
+     - RO
+     - line
+     - 0
+   * - 0x310
+     - ``TOD_INCR_LO``
+     - RW
+     - line
+     - build
+   * - 0x314
+     - ``TOD_INCR_HI``
+     - RW
+     - line
+     - build
+   * - 0x318
+     - ``TOD_SET_SEC_LO``
+     - RW
+     - line
+     - 0
+   * - 0x31C
+     - ``TOD_SET_SEC_HI``
+     - RW
+     - line
+     - 0
+   * - 0x320
+     - ``TOD_SET_NS``
+     - RW
+     - line
+     - 0
+   * - 0x324
+     - ``TOD_STEP``
+     - RW
+     - line
+     - 0
+   * - 0x328
+     - ``TOD_CAP_SFC_LO``
+     - RW
+     - line
+     - 0
+   * - 0x32C
+     - ``TOD_CAP_SFC_HI``
+     - RW
+     - line
+     - 0
+   * - 0x330
+     - ``TOD_CAP_STATUS``
+     - RO
+     - line
+     - 0
+   * - 0x334
+     - ``TOD_CAP_SEC_LO``
+     - RO
+     - line
+     - 0
+   * - 0x338
+     - ``TOD_CAP_SEC_HI``
+     - RO
+     - line
+     - 0
+   * - 0x33C
+     - ``TOD_CAP_NS``
+     - RO
+     - line
+     - 0
+   * - 0x340
+     - ``TOD_CAP_FRAC``
+     - RO
+     - line
+     - 0
+   * - 0x400 + 0x20 p
+     - ``PROFILE_BASE``, profile p
+     - RW
      - line
      - 0
 
@@ -797,6 +1257,10 @@ Unused bits read 0 and are ignored on write.
      - 2
      - ``pending``
      - a timed-out access is still unanswered (RO)
+   * - ``CDC_STATUS``
+     - 3
+     - ``line_stopped``
+     - the line clock has stopped and ``tx_en`` is forced to 0 (RO)
    * - ``SYNC_CTRL``
      - 0
      - ``compat``
@@ -845,7 +1309,7 @@ Unused bits read 0 and are ignored on write.
      - ``known``
      - a valid PON-ID has been stored since the line reset
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
-     - 14:0
+     - 18:0
      - events
      - see the event table
    * - ``BER_INTERVAL``
@@ -860,6 +1324,122 @@ Unused bits read 0 and are ignored on write.
      - 0
      - ``take``
      - write 1 to copy every counter; reads 0
+   * - ``US_CTRL``
+     - 0
+     - ``enable``
+     - grants are accepted; writing 0 flushes the upstream path
+   * - ``EQ_DELAY``
+     - 22:0
+     - ``eq_delay``
+     - equalization delay in line bits; a value above ``max_eqd_frames``
+       times 1,244,160 is stored as that maximum
+   * - ``RESPONSE_TIME``
+     - 19:0
+     - ``response``
+     - delay from the PSync arrival to the upstream frame in line bits
+       before equalization, reset 348,365 (35 µs)
+   * - ``LASER_CTRL``
+     - 11:0, 27:16
+     - ``lead``, ``lag``
+     - upstream bits of ``tx_en`` before the first and after the last bit
+       of a burst, reset 64 each
+   * - ``ISSUE_LEAD``
+     - 19:0
+     - ``issue_lead``
+     - upstream bits from the issue of a grant to the start of its
+       ``tx_en`` window, reset 8,192; a value below 4,096 is stored as 4,096
+   * - ``PROFILE_COUNT``
+     - 3:0
+     - ``count``
+     - profiles in use, reset the build's ``profiles``; 0 is stored as 1
+       and a value above the build's as the build's
+   * - ``US_STATUS``
+     - 15:0
+     - ``queued``
+     - grants accepted and not yet given a verdict
+   * - ``PROFILE_BANK``
+     - 0
+     - ``active``
+     - the active bank (RO)
+   * - ``PROFILE_BANK``
+     - 1
+     - ``pending``
+     - a grant still refers to the shadow bank (RO)
+   * - ``PROFILE_BANK``
+     - 8
+     - ``commit``
+     - write 1 to make the shadow bank active; reads 0
+   * - ``TOD_CTRL``
+     - 0, 1, 2, 3, 4
+     - ``set``, ``step``, ``rate``, ``arm``, ``disarm``
+     - write 1 to apply a command; ``disarm`` stops an armed capture
+       without setting ``missed``
+   * - ``TOD_SEC_LO``, ``TOD_SEC_HI``, ``TOD_NS``
+     - 31:0, 15:0, 29:0
+     - time
+     - the current time; reading ``TOD_SEC_LO`` captures the other two,
+       which the next reads return
+   * - ``TOD_INCR_LO``, ``TOD_INCR_HI``
+     - 31:0, 15:0
+     - ``incr``
+     - staged increment, 2^-44 ns units; reads return the staged value
+   * - ``TOD_SET_SEC_LO``, ``TOD_SET_SEC_HI``, ``TOD_SET_NS``
+     - 31:0, 15:0, 29:0
+     - staged time
+     - loaded by ``TOD_CTRL.set``; a nanosecond value above 999,999,999 is
+       stored as 999,999,999
+   * - ``TOD_STEP``
+     - 31:0
+     - ``step``
+     - staged signed step in ns, two's complement; a magnitude above
+       999,999,999 is stored as 999,999,999 with its sign
+   * - ``TOD_CAP_SFC_LO``, ``TOD_CAP_SFC_HI``
+     - 31:0, 18:0
+     - ``sfc``
+     - superframe to capture
+   * - ``TOD_CAP_STATUS``
+     - 0, 1, 2
+     - ``armed``, ``done``, ``missed``
+     - capture state
+   * - ``TOD_CAP_SEC_LO``, ``TOD_CAP_SEC_HI``, ``TOD_CAP_NS``
+     - 31:0, 15:0, 29:0
+     - captured time
+     - held until the next arm
+   * - ``TOD_CAP_FRAC``
+     - 31:0
+     - ``frac``
+     - fraction bits 43 to 12 of the captured time
+
+.. list-table:: Profile registers, at ``PROFILE_BASE`` + 0x20 p for p below the build's ``profiles``
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Meaning
+   * - 0x00
+     - ``PREAMBLE_HI``
+     - 31:0
+     - preamble pattern bits 63 to 32
+   * - 0x04
+     - ``PREAMBLE_LO``
+     - 31:0
+     - preamble pattern bits 31 to 0
+   * - 0x08
+     - ``REPEATS``
+     - 7:0
+     - preamble repeat count
+   * - 0x0C
+     - ``DELIMITER_HI``
+     - 31:0
+     - delimiter bits 63 to 32
+   * - 0x10
+     - ``DELIMITER_LO``
+     - 31:0
+     - delimiter bits 31 to 0
+
+These registers reach the shadow bank. Both banks are 0 after a line reset
+and bank 0 is active.
 
 .. list-table:: Counters (values as of the last snapshot)
    :header-rows: 1
@@ -901,6 +1481,33 @@ Unused bits read 0 and are ignored on write.
    * - 0x1A8
      - ``BER_LAST``
      - error count of the last complete interval
+   * - 0x1AC
+     - ``US_SENT``
+     - SENT outcomes
+   * - 0x1B0
+     - ``US_UNDERRUN``
+     - UNDERRUN outcomes
+   * - 0x1B4
+     - ``US_ABANDONED``
+     - ABANDONED outcomes
+   * - 0x1B8
+     - ``US_LATE``
+     - LATE verdicts
+   * - 0x1BC
+     - ``US_OVERLAP``
+     - OVERLAP verdicts
+   * - 0x1C0
+     - ``US_BAD_FRAME``
+     - BAD_FRAME verdicts
+   * - 0x1C4
+     - ``US_BAD_PROFILE``
+     - BAD_PROFILE verdicts
+   * - 0x1C8
+     - ``US_FLUSHED``
+     - FLUSHED verdicts
+   * - 0x1CC
+     - ``US_LENGTH_MISMATCH``
+     - outcomes with ``length_mismatch``
 
 Interrupts
 ~~~~~~~~~~
@@ -963,6 +1570,18 @@ domain.
    * - 14
      - INTERVAL_DONE
      - a bit-error interval ends
+   * - 15
+     - US_REJECT
+     - a LATE, OVERLAP, BAD_FRAME or BAD_PROFILE verdict is given
+   * - 16
+     - US_UNDERRUN
+     - an UNDERRUN outcome is given
+   * - 17
+     - US_LENGTH_MISMATCH
+     - an outcome with ``length_mismatch`` is given
+   * - 18
+     - TOD_CAPTURE
+     - a capture is committed or missed
 
 Software header
 ~~~~~~~~~~~~~~~
