@@ -56,6 +56,47 @@ package hbl_pkg;
       max_psync_dist: 4
   };
 
+  // parameter-range configurations, linted and elaborated beside the shipped builds
+
+  localparam hbl_cfg_t HBL_CFG_RANGE_MIN = '{
+      mode: HBL_XGPON,
+      width: 32,
+      max_grants: 4,
+      max_eqd_frames: 0,
+      profiles: 2,
+      max_psync_dist: 0
+  };
+
+  localparam hbl_cfg_t HBL_CFG_RANGE_MAX = '{
+      mode: HBL_XGSPON,
+      width: 64,
+      max_grants: 64,
+      max_eqd_frames: 4,
+      profiles: 8,
+      max_psync_dist: 4
+  };
+
+  // build index, as taken by the build wrappers
+
+  localparam int unsigned HBL_BUILD_XGPON_W32 = 0;
+  localparam int unsigned HBL_BUILD_XGPON_W64 = 1;
+  localparam int unsigned HBL_BUILD_XGSPON_W32 = 2;
+  localparam int unsigned HBL_BUILD_XGSPON_W64 = 3;
+  localparam int unsigned HBL_BUILD_RANGE_MIN = 4;
+  localparam int unsigned HBL_BUILD_RANGE_MAX = 5;
+  localparam int unsigned HBL_BUILDS = 6;
+
+  function automatic hbl_cfg_t build_cfg(int unsigned build);
+    case (build)
+      HBL_BUILD_XGPON_W32:  return HBL_CFG_XGPON_W32;
+      HBL_BUILD_XGPON_W64:  return HBL_CFG_XGPON_W64;
+      HBL_BUILD_XGSPON_W32: return HBL_CFG_XGSPON_W32;
+      HBL_BUILD_RANGE_MIN:  return HBL_CFG_RANGE_MIN;
+      HBL_BUILD_RANGE_MAX:  return HBL_CFG_RANGE_MAX;
+      default:              return HBL_CFG_XGSPON_W64;
+    endcase
+  endfunction
+
   // downstream frame constants
 
   localparam int unsigned FRAME_BYTES = 155_520;
@@ -215,6 +256,154 @@ package hbl_pkg;
     hbl_grant_status_e status;
     logic              length_mismatch;
   } hbl_grant_rsp_t;
+
+  // upstream units and time base
+
+  localparam int unsigned LINE_BITS_PER_FRAME = FRAME_BYTES * 8;
+  localparam int unsigned US_TIME_BITS = 26;
+  localparam int unsigned US_WORD_BITS = 32;
+  localparam int unsigned US_CW_DATA_WORDS = US_RS_K / 4;
+  localparam int unsigned US_CW_PARITY_WORDS = US_RS_PARITY / 4;
+  localparam int unsigned GRANT_TAG_BITS = 8;
+  localparam int unsigned SFC_LOW_BITS = 8;
+  localparam int unsigned GRANT_WORD_BITS = 16;
+  localparam int unsigned PROFILE_BITS = 3;
+  localparam int unsigned MAX_PROFILES = 8;
+  localparam int unsigned PATTERN_BITS = 64;
+  localparam int unsigned REPEAT_BITS = 8;
+  localparam int unsigned EQD_BITS = 23;
+  localparam int unsigned RESPONSE_BITS = 20;
+  localparam int unsigned LASER_BITS = 12;
+  localparam int unsigned ISSUE_LEAD_BITS = 20;
+  localparam int unsigned ISSUE_LEAD_MIN = 4096;
+  localparam int unsigned CHECK_LATENCY = 8;
+  localparam int unsigned BUILDER_BURSTS = 4;
+  localparam int unsigned MIN_SPACING_WORDS = 8;
+
+  // upstream bit in line bits
+  function automatic int unsigned us_bit_ratio(hbl_cfg_t cfg);
+    return (cfg.mode == HBL_XGPON) ? 4 : 1;
+  endfunction
+
+  function automatic int unsigned us_frame_words(hbl_cfg_t cfg);
+    return LINE_BITS_PER_FRAME / US_WORD_BITS / us_bit_ratio(cfg);
+  endfunction
+
+  function automatic int unsigned max_eq_delay(hbl_cfg_t cfg);
+    return cfg.max_eqd_frames * LINE_BITS_PER_FRAME;
+  endfunction
+
+  // edges from the transmit word holding a burst word to the latest payload beat
+  function automatic int unsigned payload_margin(hbl_cfg_t cfg);
+    return (cfg.mode == HBL_XGPON) ? 64 : 16;
+  endfunction
+
+  // a frame's PSync accepted in sync, PSYNC_MARK_LATENCY edges after the
+  // edge that sampled the receive word holding its first bit
+
+  typedef struct packed {
+    logic                       valid;
+    logic [FRAME_TAG_BITS-1:0]  frame_tag;
+    logic [MAX_OFFSET_BITS-1:0] bit_offset;
+  } hbl_psync_mark_t;
+
+  typedef struct packed {
+    logic [PATTERN_BITS-1:0] preamble;
+    logic [REPEAT_BITS-1:0]  repeats;
+    logic [PATTERN_BITS-1:0] delimiter;
+  } hbl_us_profile_t;
+
+  typedef struct packed {
+    logic                       enable;
+    logic [EQD_BITS-1:0]        eq_delay;
+    logic [RESPONSE_BITS-1:0]   response;
+    logic [LASER_BITS-1:0]      lead;
+    logic [LASER_BITS-1:0]      lag;
+    logic [ISSUE_LEAD_BITS-1:0] issue_lead;
+    logic [3:0]                 profile_count;
+  } hbl_us_ctrl_t;
+
+  // an issued grant, handed from the scheduler to the burst builder
+  typedef struct packed {
+    logic [GRANT_TAG_BITS-1:0]  tag;
+    logic [US_TIME_BITS-1:0]    start;
+    logic [GRANT_WORD_BITS-1:0] length;
+    logic [PROFILE_BITS-1:0]    profile;
+    logic                       bank;
+    logic                       fec_on;
+    logic [SCRAMBLER_BITS-1:0]  seed;
+    logic [LASER_BITS-1:0]      lead;
+    logic [LASER_BITS-1:0]      lag;
+  } hbl_us_burst_t;
+
+  // final outcome of an issued burst, in issue order
+  typedef struct packed {
+    hbl_grant_status_e status;
+    logic              length_mismatch;
+  } hbl_us_outcome_t;
+
+  typedef struct packed {
+    logic [15:0] queued;
+    logic        active_bank;
+    logic        bank_pending;
+  } hbl_us_status_t;
+
+  typedef struct packed {
+    logic rejected;
+    logic underrun;
+    logic length_mismatch;
+  } hbl_us_event_t;
+
+  typedef struct packed {
+    logic [31:0] sent;
+    logic [31:0] underrun;
+    logic [31:0] abandoned;
+    logic [31:0] late;
+    logic [31:0] overlap;
+    logic [31:0] bad_frame;
+    logic [31:0] bad_profile;
+    logic [31:0] flushed;
+    logic [31:0] length_mismatch;
+  } hbl_us_counters_t;
+
+  // time of day
+
+  localparam int unsigned TOD_SEC_BITS = 48;
+  localparam int unsigned TOD_NS_BITS = 30;
+  localparam int unsigned TOD_FRAC_BITS = 44;
+  localparam int unsigned TOD_INCR_BITS = 48;
+  localparam int unsigned NS_PER_SECOND = 1_000_000_000;
+
+  function automatic logic [TOD_INCR_BITS-1:0] tod_incr_nominal(hbl_cfg_t cfg);
+    return (cfg.width == 32) ? 48'h3370_B96A_673E : 48'h66E1_72D4_CE7C;
+  endfunction
+
+  typedef struct packed {
+    logic [TOD_SEC_BITS-1:0]  sec;
+    logic [TOD_NS_BITS-1:0]   ns;
+    logic [TOD_FRAC_BITS-1:0] frac;
+  } hbl_tod_time_t;
+
+  // staged values and one-cycle commands from the register file
+  typedef struct packed {
+    logic [TOD_INCR_BITS-1:0] incr;
+    logic [TOD_SEC_BITS-1:0]  set_sec;
+    logic [TOD_NS_BITS-1:0]   set_ns;
+    logic [31:0]              step;
+    logic [SFC_BITS-1:0]      capture_sfc;
+    logic                     cmd_set;
+    logic                     cmd_step;
+    logic                     cmd_rate;
+    logic                     cmd_arm;
+    logic                     cmd_disarm;
+  } hbl_tod_ctrl_t;
+
+  typedef struct packed {
+    logic          armed;
+    logic          done;
+    logic          missed;
+    hbl_tod_time_t captured;
+  } hbl_tod_status_t;
 
   // line-domain controls
 
