@@ -6,6 +6,7 @@
 #include <map>
 #include <random>
 #include <stdexcept>
+#include <type_traits>
 
 #include "Vtb_top.h"
 #include "verilated.h"
@@ -41,6 +42,23 @@ void zero_port(T& port) {
 }
 
 uint64_t width_mask() { return HBL_W == 64 ? ~0ULL : ((1ULL << HBL_W) - 1); }
+
+// wide ports are VlWide arrays of 32-bit words, narrow ones plain integers
+template <typename T>
+void put_words(T& port, const std::array<uint32_t, 4>& words, unsigned bits) {
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t value = words[0] | (uint64_t(words[1]) << 32);
+    if (bits < 64) value &= (1ULL << bits) - 1;
+    port = static_cast<T>(value);
+  } else {
+    const unsigned count = (bits + 31) / 32;
+    for (unsigned i = 0; i < count; ++i) {
+      uint32_t word = words[i];
+      if (i == count - 1 && bits % 32) word &= (1U << (bits % 32)) - 1;
+      port[i] = word;
+    }
+  }
+}
 
 }  // namespace
 
@@ -122,15 +140,13 @@ class HarnessCore {
 
   void check_ports() {
     if (!port_checks) return;
-    check("upstream idle", top->tx_data == 0 && top->tx_en == 0, "tx_data or tx_en not 0");
-    check("upstream idle", top->grant_req_ready == 0 && top->grant_rsp_valid == 0 &&
-                               top->grant_rsp == 0 && top->s_axis_tready == 0,
-          "grant or payload handshake not idle");
-    check("time of day idle", top->pps == 0 && top->tod_sec == 0 && top->tod_ns == 0,
-          "pps, tod_sec or tod_ns not 0");
     if (line_reset) {
       check("line reset outputs", top->m_axis_tvalid == 0 && top->rx_slip == 0,
             "m_axis_tvalid or rx_slip high during line reset");
+      check("line reset upstream", top->tx_data == 0 && top->tx_en == 0 &&
+                                       top->grant_req_ready == 0 && top->grant_rsp_valid == 0 &&
+                                       top->s_axis_tready == 0 && top->pps == 0,
+            "an upstream output or pps high during line reset");
       if (pclk_cycles >= line_reset_pclk + kIrqResetGraceCycles)
         check("line reset irq", top->irq == 0, "irq high during line reset");
     }
@@ -155,6 +171,36 @@ class HarnessCore {
     return beat;
   }
 
+  LineInputs us_inputs;
+
+  void apply_us_inputs() {
+    constexpr unsigned kLanes = 2 * HBL_W / 32;
+    top->tx_strobe = us_inputs.tx_strobe;
+    top->grant_req_valid = us_inputs.grant_req_valid;
+    put_words(top->grant_req, us_inputs.grant_req, 110);
+    top->s_axis_tvalid = us_inputs.s_axis_tvalid;
+    put_words(top->s_axis_tdata, us_inputs.s_axis_tdata, 2 * HBL_W);
+    top->s_axis_tkeep = us_inputs.s_axis_tkeep & ((1U << kLanes) - 1);
+    top->s_axis_tlast = us_inputs.s_axis_tlast;
+  }
+
+  LineOutputs sample_outputs() const {
+    LineOutputs out;
+    out.cycle = line_cycles;
+    out.tx_data = static_cast<uint64_t>(top->tx_data) & width_mask();
+    out.tx_en = static_cast<uint64_t>(top->tx_en) & width_mask();
+    out.grant_req_ready = top->grant_req_ready;
+    out.grant_rsp_valid = top->grant_rsp_valid;
+    out.grant_rsp = top->grant_rsp;
+    out.s_axis_tready = top->s_axis_tready;
+    out.pps = top->pps;
+    out.tod_sec = top->tod_sec;
+    out.tod_ns = top->tod_ns;
+    out.line_active = top->line_active;
+    out.inputs = us_inputs;
+    return out;
+  }
+
   void line_rise() {
     const bool valid = top->m_axis_tvalid;
     const AxiBeat beat = valid ? sample_beat() : AxiBeat{};
@@ -165,7 +211,10 @@ class HarnessCore {
     if (owner->rx_source) owner->rx_source(line_cycles, data, signal);
     top->rx_data = data & width_mask();
     top->rx_sd = signal;
+    if (owner->us_source) owner->us_source(line_cycles, us_inputs);
+    apply_us_inputs();
     eval();
+    const LineOutputs outputs = sample_outputs();
     top->clk_line = 1;
     line_level = true;
     eval();
@@ -173,6 +222,7 @@ class HarnessCore {
 
     const uint64_t cycle = line_cycles++;
     if (owner->on_line_cycle) owner->on_line_cycle(cycle, valid ? &beat : nullptr, slip);
+    if (owner->on_line_outputs) owner->on_line_outputs(outputs);
   }
 
   void line_fall() {

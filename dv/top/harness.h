@@ -1,6 +1,7 @@
 #ifndef HBL_DV_TOP_HARNESS_H
 #define HBL_DV_TOP_HARNESS_H
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -22,6 +23,35 @@ struct AxiBeat {
   unsigned cw_index;
   unsigned corrected;
   bool uncorrectable, truncated, sof;
+};
+
+// Upstream and time-of-day inputs of one line cycle. Wide values are little
+// endian in 32-bit words: word 0 holds bits 31..0.
+struct LineInputs {
+  bool tx_strobe = false;
+  bool grant_req_valid = false;
+  std::array<uint32_t, 4> grant_req{};  // hbl_grant_req_t, 110 bits
+  bool s_axis_tvalid = false;
+  std::array<uint32_t, 4> s_axis_tdata{};  // 2W bits
+  uint32_t s_axis_tkeep = 0;               // 2W/32 bits
+  bool s_axis_tlast = false;
+};
+
+// Upstream and time-of-day outputs as sampled at one line clock edge, the
+// inputs applied for that edge beside them.
+struct LineOutputs {
+  uint64_t cycle = 0;
+  uint64_t tx_data = 0;  // W bits
+  uint64_t tx_en = 0;    // W bits
+  bool grant_req_ready = false;
+  bool grant_rsp_valid = false;
+  uint32_t grant_rsp = 0;  // hbl_grant_rsp_t, 13 bits
+  bool s_axis_tready = false;
+  bool pps = false;
+  uint64_t tod_sec = 0;
+  uint32_t tod_ns = 0;
+  bool line_active = false;
+  LineInputs inputs;
 };
 
 class HarnessCore;
@@ -50,6 +80,13 @@ class Harness {
   // called once per line cycle after the rising edge, beat is nullptr when
   // m_axis_tvalid was 0
   std::function<void(uint64_t cycle, const AxiBeat* beat, bool rx_slip)> on_line_cycle;
+  // upstream and time-of-day stimulus, called once per line cycle before the
+  // rising edge, after rx_source; inputs start from the values of the last
+  // cycle
+  std::function<void(uint64_t cycle, LineInputs& inputs)> us_source;
+  // called once per line cycle after the rising edge, with the outputs as
+  // sampled at it (a valid/ready transfer took place when both were high)
+  std::function<void(const LineOutputs& outputs)> on_line_outputs;
 
   // With the line clock stopped, run_line_cycles(n) still advances time by n
   // line periods.
@@ -92,10 +129,11 @@ class Harness {
   // An assertion failure in the RTL ends the test, unless +assert_nonfatal is
   // given, which records it once and goes on (for triage).
   //
-  // The harness checks on every edge, and reports through fail(): the idle
-  // values of the upstream and time-of-day outputs, the outputs held at 0
-  // during a line reset (irq after 3 pclk cycles of synchronizer latency),
-  // irq low while presetn is low, and assertion failures in the RTL.
+  // The harness checks on every edge, and reports through fail(): the outputs
+  // held at 0 during a line reset (m_axis_tvalid, rx_slip, tx_data, tx_en,
+  // grant_req_ready, grant_rsp_valid, s_axis_tready, pps, and irq after 3
+  // pclk cycles of synchronizer latency), irq low while presetn is low, and
+  // assertion failures in the RTL.
   void set_port_checks(bool enabled);
 
   // Records the failure with the line cycle; the test goes on.
