@@ -11,6 +11,7 @@ only in place of removed ones. Existing rows are never rewritten, except that
 
 import argparse
 import hashlib
+import json
 import os
 import re
 import subprocess
@@ -24,67 +25,10 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 NOTICE = ("# Deliberate faults for testing the testbenches. Each row is applied to a copy "
           "of the repository by dv/mutants/run_mutant.sh and never to the design.")
 
-# share, control lines in it, the unit's own control signal names, files with
-# the tests that cover them, and generate blocks that exist at one width only
-UNITS = {
-    "rs": {
-        "share": 9,
-        "control": 5,
-        "files": {
-            "rtl/hbl_rs_syndrome.sv": ["rs_w64", "rs_w32"],
-            "rtl/hbl_rs_keq.sv": ["rs_w64", "rs_w32"],
-            "rtl/hbl_rs_correct.sv": ["rs_w64", "rs_w32"],
-            "rtl/hbl_rs_decoder.sv": ["rs_w64", "rs_w32"],
-        },
-        "blocks": {"g_row_single": "rs_w64", "g_row_pair": "rs_w32"},
-    },
-    "psbd": {
-        "share": 6,
-        "control": 3,
-        "files": {
-            "rtl/hbl_hec_decoder.sv": ["hec"],
-            "rtl/hbl_psbd_decoder.sv": ["psbd_w64", "psbd_w32"],
-            "rtl/hbl_scrambler_lfsr.sv": ["scrambler_w64", "scrambler_w32"],
-            "rtl/hbl_descrambler.sv": ["psbd_w64", "psbd_w32"],
-        },
-        "blocks": {"g_whole_word": "psbd_w64", "g_split_word": "psbd_w32"},
-    },
-    "sync": {
-        "share": 7,
-        "control": 3,
-        "control_words": {
-            "missed", "lost", "los", "lof", "position", "run", "cand", "taken", "placed", "any",
-            "due", "fresh", "blocked", "gain", "found", "compat", "slip", "slips",
-        },
-        "files": {
-            "rtl/hbl_aligner.sv": ["sync_w64", "sync_w32"],
-            "rtl/hbl_frame_sync.sv": ["sync_w64", "sync_w32"],
-        },
-        "blocks": {},
-    },
-    "delivery": {
-        "share": 5,
-        "control": 3,
-        "files": {
-            "rtl/hbl_ds_delivery.sv": ["delivery_w64", "delivery_w32"],
-            "rtl/hbl_ds_stats.sv": ["delivery_w64", "delivery_w32"],
-        },
-        "blocks": {},
-    },
-    "regs": {
-        "share": 3,
-        "control": 1,
-        "control_words": {
-            "rst", "penable", "psel", "pready", "pslverr", "pwrite", "timeout", "issue",
-        },
-        "files": {
-            "rtl/hbl_regs.sv": ["regs"],
-            "rtl/hbl_regs_apb.sv": ["regs"],
-            "rtl/hbl_regs_line.sv": ["regs"],
-        },
-        "blocks": {},
-    },
-}
+# each unit's share, control lines in it, its own control signal names, its
+# files with the tests that cover them, and generate blocks that exist at one
+# width only
+UNITS_FILE = "dv/mutants/units.json"
 
 OPERATORS = [
     "invert_condition",
@@ -132,6 +76,11 @@ RETURN = re.compile(r"^(?P<head>return\s+)(?P<expr>.*?)(?P<tail>;)$")
 FIELD = re.compile(r"^(?P<head>(?P<port>\w+):\s+)(?P<expr>.*?)(?P<tail>,?)$")
 
 OPERAND = r"(!?[\w']+(\([^()]*\))?(\[[^\]]*\])*(\.\w+)*|\([^()]*\))"
+
+
+def load_units():
+    with open(UNITS_FILE) as handle:
+        return json.load(handle)
 
 
 def random_source(seed, key, size=1 << 20):
@@ -505,7 +454,7 @@ def append_rows(path, rows):
 
 
 def draw(unit, seed, table):
-    spec = UNITS[unit]
+    spec = load_units()[unit]
     existing = read_table(table)
     taken = {(row["file"], row["old"]) for row in existing}
     live = [row for row in existing if row["unit"] == unit and row["status"] == "drawn"]
@@ -520,7 +469,7 @@ def draw(unit, seed, table):
     for path, tests in spec["files"].items():
         if not os.path.exists(path):
             sys.exit(f"{path}: missing, unit {unit} cannot be drawn")
-        pool.extend(candidates(path, tests, spec["blocks"], spec.get("control_words", set())))
+        pool.extend(candidates(path, tests, spec["blocks"], set(spec.get("control_words", []))))
     pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
 
     rows = []
@@ -586,8 +535,8 @@ def main():
     if not arguments.units:
         parser.error("name at least one unit")
     for unit in arguments.units:
-        if unit not in UNITS:
-            parser.error(f"unknown unit {unit}, expected one of {', '.join(UNITS)}")
+        if unit not in load_units():
+            parser.error(f"unknown unit {unit}, expected one of {', '.join(load_units())}")
     listed = set()
     if os.path.exists(TEST_LIST):
         with open(TEST_LIST) as handle:
