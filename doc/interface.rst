@@ -776,7 +776,7 @@ the checks are, in this order, and the first that holds gives the verdict:
 
 A rejected grant's verdict is on ``grant_rsp`` at edge c(k). A grant that
 passes is issued, and its ISSUED verdict given, at the first edge v >= c(k)
-with tau(v) >= I at which the block holds fewer than four issued bursts whose
+with tau(v) >= I at which the block holds fewer than eight issued bursts whose
 ``tx_en`` window has not ended. The ``lead`` and ``lag`` in force at c(k),
 and the profile bank active at c(k), are used for the grant's burst.
 Because the burst window of an issued grant must end before the next one

@@ -277,7 +277,7 @@ package hbl_pkg;
   localparam int unsigned ISSUE_LEAD_BITS = 20;
   localparam int unsigned ISSUE_LEAD_MIN = 4096;
   localparam int unsigned CHECK_LATENCY = 8;
-  localparam int unsigned BUILDER_BURSTS = 4;
+  localparam int unsigned BUILDER_BURSTS = 8;
   localparam int unsigned MIN_SPACING_WORDS = 8;
 
   // upstream bit in line bits
@@ -488,6 +488,17 @@ package hbl_pkg;
     logic sd_set;
     logic sd_clear;
   } hbl_stats_event_t;
+
+
+  // edges from the one that samples the receive word holding a PSync's first
+  // bit to the frame synchronizer's sof for it: the aligner's input register,
+  // its line history up to the compare window, the chunk and match stages and
+  // one stage per pick, then the synchronizer's decision and output registers
+  function automatic int unsigned psync_mark_latency(hbl_cfg_t cfg);
+    int unsigned window_words;
+    window_words = (2 * cfg.width + 64 - 2) / cfg.width;
+    return 1 + window_words + 2 + SYNC_CANDIDATES - 1 + 2;
+  endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
