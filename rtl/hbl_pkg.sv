@@ -298,6 +298,11 @@ package hbl_pkg;
     return (cfg.mode == HBL_XGPON) ? 64 : 16;
   endfunction
 
+  // edges from the last data word of an upstream codeword to its parity
+  function automatic int unsigned rs_encoder_latency(hbl_cfg_t cfg);
+    return 1;
+  endfunction
+
   // a frame's PSync accepted in sync, PSYNC_MARK_LATENCY edges after the
   // edge that sampled the receive word holding its first bit
 
@@ -489,15 +494,15 @@ package hbl_pkg;
     logic sd_clear;
   } hbl_stats_event_t;
 
-
   // edges from the one that samples the receive word holding a PSync's first
-  // bit to the frame synchronizer's sof for it: the aligner's input register,
-  // its line history up to the compare window, the chunk and match stages and
-  // one stage per pick, then the synchronizer's decision and output registers
+  // bit to the frame synchronizer's sof for it: the aligner's line history up
+  // to the oldest word of the compare window, its chunk and match registers,
+  // one register per pick, and the synchronizer's decision and output
+  // registers
   function automatic int unsigned psync_mark_latency(hbl_cfg_t cfg);
     int unsigned window_words;
-    window_words = (2 * cfg.width + 64 - 2) / cfg.width;
-    return 1 + window_words + 2 + SYNC_CANDIDATES - 1 + 2;
+    window_words = (2 * cfg.width + PATTERN_BITS - 2) / cfg.width;
+    return window_words + 2 + SYNC_CANDIDATES + 2;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
