@@ -21,6 +21,7 @@ hbl_rs_keq.sv
 hbl_rs_syndrome_keq.sv
 hbl_rs_correct.sv
 hbl_rs_decoder.sv
+hbl_rs_encoder.sv
 hbl_ds_delivery.sv
 hbl_ds_stats.sv
 

@@ -16,6 +16,7 @@ rtl/hbl_rs_keq.sv
 rtl/hbl_rs_syndrome_keq.sv
 rtl/hbl_rs_correct.sv
 rtl/hbl_rs_decoder.sv
+rtl/hbl_rs_encoder.sv
 rtl/hbl_ds_delivery.sv
 rtl/hbl_ds_stats.sv
 rtl/hbl_regs_apb.sv
