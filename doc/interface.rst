@@ -591,6 +591,10 @@ T = eW + o, where e is the edge that sampled the receive word holding that
 bit and o is ``SYNC_STATUS.bit_offset`` for the frame. In compatibility mode
 the PSync is at position 0 of the slipped word and o is still the reported
 offset (the slip count modulo W), so T keeps the same meaning in both modes.
+This assumes a deserializer whose delay depends on the slip count modulo W
+only, as a barrel shifter over two words gives. A deserializer that drops a
+bit for each slip, as the testbench's does, agrees with it while fewer than
+W slips have been issued since the line reset.
 
 An upstream bit lasts R line bits, with R = 1 in the XGS-PON build and R = 4
 in the XG-PON build. The transmit time of edge e is tau(e) = eW / R upstream
@@ -605,8 +609,11 @@ bits.
   phase the block does not choose. The block follows the last strobe it has
   seen. ``tx_data`` and ``tx_en`` change only right after an edge with the
   strobe high, and only their values at strobe edges are defined. Until the
-  first strobe after a line reset, and for four strobes after a change of
-  phase, ``tx_en`` is 0.
+  first strobe after a line reset ``tx_en`` is 0. When the phase changes,
+  the word taken at the first strobe of the new phase is the one prepared
+  for the old phase, ``tx_en`` is 0 for the next four strobes, and every
+  burst the block holds is abandoned as on a flush (the queued grants are
+  not flushed).
 
 Upstream words are 4 bytes, so one upstream word is 32 upstream bits. Grant
 start times and lengths are counted in upstream words. The upstream frame
@@ -648,15 +655,23 @@ A grant is accepted at an edge with ``grant_req_valid`` and ``grant_req_ready``
 high. ``grant_req_ready`` is high while the grant queue has room, which is
 ``max_grants`` times (``max_eqd_frames`` + 1) grants, and is low while the
 line domain is in reset, while ``US_CTRL.enable`` is 0 and while a flush is
-in progress. One grant can be accepted at every edge.
+in progress. The queue holds the grants that have been accepted and have no
+verdict yet. ``grant_req_ready`` is 0 whenever it is full, and rises again no
+more than 2 edges after the verdict that makes room. One grant can be
+accepted at every edge.
 
 Frame timing
 ~~~~~~~~~~~~
 
 The block keeps the timing of the last ``max_eqd_frames`` + 2 downstream
-frames that were received in sync with an SFC that passed HEC. For each it
-holds SFC bits 7 to 0, the arrival T and the values of ``RESPONSE_TIME`` and
-``EQ_DELAY`` in force when the frame's PSBd was decoded. A write to either
+frames received in sync. For each frame whose SFC passed HEC it holds SFC
+bits 7 to 0, the arrival T and the values of ``RESPONSE_TIME`` and
+``EQ_DELAY`` in force when the frame's PSBd was decoded. A frame whose SFC
+failed HEC takes its place in the table with no timing, so it pushes the
+oldest frame out like any other. A new entry removes an older one with the
+same SFC bits 7 to 0, so a grant always finds the newest frame with its
+``sfc_low``. A frame's entry is written, and the oldest frame dropped, within
+64 line cycles after the edge that sampled its PSync's first bit. A write to either
 register whose APB access completes before the edge that samples the word
 holding the frame's PSync first bit applies to that frame. A write whose
 access starts 64 or more line cycles after that edge applies from the next
@@ -741,15 +756,18 @@ ended is consumed up to its TLAST and discarded, so the packets of later
 grants never slip.
 
 A source that has each packet ready when its grant's ISSUED verdict is given,
-and drives ``s_axis_tvalid`` high in at least 8 of every 16 consecutive
-cycles in which ``s_axis_tready`` is high, never underruns for any grant that
-passed its checks with the minimum ``ISSUE_LEAD``.
+and delivers at least 8 x 2W/32 words in every 16 cycles with
+``s_axis_tready`` high (counting only those cycles, so a period with
+``s_axis_tready`` low does not count), never underruns. The rule counts
+words, not beats, because a packet's last beat can carry fewer words or
+none.
 
 Grant checks and issue
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Grants are checked one at a time in the order they were accepted. Grant k,
-accepted at edge a(k), is checked at edge c(k) = max(a(k) + 8, v(k-1) + 1),
+accepted at edge a(k), is checked at edge c(k), the first edge not earlier
+than max(a(k) + 8, v(k-1) + 1) at which ``grant_rsp`` carries no outcome,
 where v(k-1) is the edge at which the previous grant's verdict was on
 ``grant_rsp``. With u0 as above (computed from the table entry of its frame),
 u1 from the profile in force at c(k), and I = u0 - ``lead`` - ``ISSUE_LEAD``,
@@ -769,14 +787,20 @@ the checks are, in this order, and the first that holds gives the verdict:
    * - LATE
      - I < tau(c(k))
    * - OVERLAP
-     - u0 - ``lead`` <= u1(p) + ``lag``, or u0 < u0(p) + 8W, where p is the
-       last grant issued since the last flush
+     - u0 - ``lead`` <= u1(p) + lag(p), or u0 < u0(p) + 8W, where p is the
+       last grant issued since the last flush and lag(p) is the lag used for
+       p's burst
    * - ISSUED
      - none of the above
 
+A burst's ``tx_en`` window has ended at every edge v with tau(v) > u1 + lag.
+``LASER_CTRL``, ``ISSUE_LEAD`` and ``PROFILE_COUNT`` are used as in force at
+c(k): a write whose APB access completes before c(k) applies to the grant,
+one whose access starts after c(k) does not.
+
 A rejected grant's verdict is on ``grant_rsp`` at edge c(k). A grant that
 passes is issued, and its ISSUED verdict given, at the first edge v >= c(k)
-with tau(v) >= I at which the block holds fewer than eight issued bursts whose
+with tau(v) >= I, no outcome on ``grant_rsp`` and the block holds fewer than eight issued bursts whose
 ``tx_en`` window has not ended. The ``lead`` and ``lag`` in force at c(k),
 and the profile bank active at c(k), are used for the grant's burst.
 Because the burst window of an issued grant must end before the next one
@@ -795,7 +819,9 @@ an outcome whose packet did not hold exactly ``length`` words, and 0 on every
 verdict. Verdicts come in grant order, outcomes come in grant order, and a
 grant's verdict comes before its outcome. When a verdict and an outcome are
 due at the same edge, the verdict is given and the outcome follows at a later
-edge, so verdict edges are exactly as given above.
+edge. An outcome that has waited 8 edges takes the port at the next edge, and
+a verdict due at that edge moves to the following one. The check edge is
+therefore defined on what is seen at the port:
 
 The outcome is given once it is final: after the last bit of the burst's
 ``tx_en`` window has been taken and its packet has been consumed up to TLAST.
@@ -813,7 +839,9 @@ given a verdict is answered FLUSHED, in order, and every issued grant whose
 ``tx_en`` window had not ended when the block took the loss is answered
 ABANDONED, in order, once its packet has been consumed to TLAST. A burst cut
 by the loss sends its bits and ``tx_en`` as usual up to some edge before
-X + 48 and 0 from there on. A grant accepted before X + 48 may be flushed or
+X + 48 and 0 from there on. A burst whose window ends between X and X + 48
+can end SENT (or UNDERRUN) or ABANDONED, and the ABANDONED outcome is given
+exactly when its ``tx_en`` was cut or never rose. A grant accepted before X + 48 may be flushed or
 checked. ``grant_req_ready`` is low during the flush. The flush ends when
 every flushed grant has had its verdict.
 
@@ -825,8 +853,15 @@ forgets the grants it had submitted.
 
 When the line clock stops, ``tx_en`` is forced to 0 from the APB domain,
 without waiting for a line clock edge, within 32 ``pclk`` cycles of the last
-line clock edge, and ``CDC_STATUS.line_stopped`` is set. The force is
-released when the line clock has run again for 32 ``pclk`` cycles.
+line clock edge, and ``CDC_STATUS.line_stopped`` and the sticky
+``CDC_STATUS.stopped`` are set. A stop loses the block's time base, so it is
+taken as loss of signal: from the first line clock edge after the clock
+resumes, the receive words count as lost (as if ``rx_sd`` were low) until
+the force is released, which is when the line clock has run again for 64
+``pclk`` cycles. The flush that this loss starts has ended by then. The
+clock-stop detector is reset by the line reset, not by ``presetn``, so an APB
+reset does not lift the force. The time of day does not advance while the
+clock is stopped.
 
 Burst profiles
 ~~~~~~~~~~~~~~
@@ -842,7 +877,8 @@ the grant; one whose access starts after c(k) does not.
 A checked grant refers to its bank from c(k) until its response is final (a
 rejection or an outcome). While any grant refers to the shadow bank,
 ``PROFILE_BANK.pending`` reads 1, and writes to the shadow bank and commits
-are ignored.
+are ignored without an error, so software reads ``pending`` as 0 before it
+writes the shadow bank.
 
 Time of day
 -----------
@@ -886,15 +922,16 @@ is atomic against the APB crossing:
      - t(e + 1) is ``TOD_SET_SEC`` and ``TOD_SET_NS`` with a zero fraction
    * - ``step``
      - t(e + 1) = t(e) + increment + ``TOD_STEP`` ns, where ``TOD_STEP`` is a
-       signed value of magnitude below 10^9, with the carry or borrow across
+       signed value of magnitude at most 999,999,000, so at most one carry
+       or borrow results, with the carry or borrow across
        the second taken into the seconds (modulo 2^48)
 
 A write that sets both ``set`` and ``step`` applies the set only. ``rate`` can
 be combined with either. The staged registers can be written at any time and
 take effect only through these commands.
 
-``pps`` is 1 at exactly the edges at which ``tod_sec`` is one more than at the
-previous edge because the nanoseconds carried, whether by the increment or by
+``pps`` is 1 at exactly the edges at which ``tod_sec`` is one more, modulo
+2^48, than at the previous edge because the nanoseconds carried, whether by the increment or by
 a step. A set never raises ``pps``, and a step that moves the time back
 across a second boundary does not either.
 
@@ -902,7 +939,11 @@ Capture
 ~~~~~~~
 
 Software writes a superframe count to ``TOD_CAP_SFC`` and arms the capture
-with ``TOD_CTRL.arm``, which also clears ``done`` and ``missed``. While armed,
+with ``TOD_CTRL.arm``, which also clears ``done`` and ``missed`` and takes
+the value of ``TOD_CAP_SFC`` that the capture compares with. A later write
+to ``TOD_CAP_SFC`` applies at the next arm. A frame whose PSync edge comes
+after the arm's APB access completes is compared. A frame whose SFC is
+decoded before the arm's access starts is not. While armed,
 each frame received in sync whose SFC passes HEC is compared with it:
 
 - When the SFC equals ``TOD_CAP_SFC``, the time of its PSync's first bit is
@@ -1261,6 +1302,11 @@ Unused bits read 0 and are ignored on write.
      - 3
      - ``line_stopped``
      - the line clock has stopped and ``tx_en`` is forced to 0 (RO)
+   * - ``CDC_STATUS``
+     - 4
+     - ``stopped``
+     - the line clock has stopped since this bit was last cleared; write 1
+       to clear
    * - ``SYNC_CTRL``
      - 0
      - ``compat``
@@ -1392,7 +1438,7 @@ Unused bits read 0 and are ignored on write.
      - 31:0
      - ``step``
      - staged signed step in ns, two's complement; a magnitude above
-       999,999,999 is stored as 999,999,999 with its sign
+       999,999,000 is stored as 999,999,000 with its sign
    * - ``TOD_CAP_SFC_LO``, ``TOD_CAP_SFC_HI``
      - 31:0, 18:0
      - ``sfc``
