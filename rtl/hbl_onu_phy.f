@@ -26,6 +26,7 @@ hbl_ds_delivery.sv
 hbl_ds_stats.sv
 
 // registers
+hbl_tod.sv
 hbl_regs_apb.sv
 hbl_regs_line.sv
 hbl_regs.sv

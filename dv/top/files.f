@@ -19,6 +19,7 @@ rtl/hbl_rs_decoder.sv
 rtl/hbl_rs_encoder.sv
 rtl/hbl_ds_delivery.sv
 rtl/hbl_ds_stats.sv
+rtl/hbl_tod.sv
 rtl/hbl_regs_apb.sv
 rtl/hbl_regs_line.sv
 rtl/hbl_regs.sv

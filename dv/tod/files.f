@@ -1,0 +1,3 @@
+rtl/hbl_pkg.sv
+rtl/hbl_tod.sv
+dv/tod/tb_tod.sv

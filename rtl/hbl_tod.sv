@@ -1,0 +1,471 @@
+module hbl_tod #(
+    parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64
+) (
+    input  logic                      clk,
+    // rst_n also disables the checks at the end of the module
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                      rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  hbl_pkg::hbl_tod_ctrl_t    ctrl,
+    input  hbl_pkg::hbl_psync_mark_t  psync_mark,
+    input  hbl_pkg::hbl_frame_info_t  frame_info,
+    input  hbl_pkg::hbl_sync_status_t sync_status,
+    output hbl_pkg::hbl_tod_time_t    now,
+    output logic                      pps,
+    output hbl_pkg::hbl_tod_status_t  status,
+    output logic                      capture_event
+);
+
+  import hbl_pkg::*;
+
+  localparam int unsigned MARK_LATENCY = psync_mark_latency(Cfg);
+
+  localparam int unsigned INCR_NS_BITS = TOD_INCR_BITS - TOD_FRAC_BITS;
+  localparam int unsigned NS_SUM_BITS = 33;
+  localparam int unsigned OFFSET_BITS = offset_bits(Cfg);
+  localparam int unsigned PRODUCT_BITS = TOD_INCR_BITS + OFFSET_BITS;
+
+  // the arrival is taken from the time one edge after the mark, so the
+  // increment is counted back over the mark latency and that edge
+  localparam int unsigned BACK_EDGES = MARK_LATENCY + 1;
+  localparam int unsigned BACK_BITS = $clog2(BACK_EDGES + 1);
+  localparam int unsigned BACK_INCR_BITS = TOD_INCR_BITS + BACK_BITS;
+  localparam int unsigned DELTA_BITS = BACK_INCR_BITS + 1;
+  localparam int unsigned ADJUST_BITS = DELTA_BITS - TOD_FRAC_BITS;
+
+  // a frame verdict waits until the arrival of a mark one edge earlier is stored
+  localparam int unsigned VERDICT_DELAY = 3;
+  localparam int unsigned CAPTURE_WINDOW = 64;
+
+  typedef logic [TOD_SEC_BITS-1:0] sec_t;
+  typedef logic [TOD_NS_BITS-1:0] ns_t;
+  typedef logic [TOD_FRAC_BITS-1:0] frac_t;
+  typedef logic [TOD_INCR_BITS-1:0] incr_t;
+  typedef logic [INCR_NS_BITS-1:0] incr_ns_t;
+  typedef logic signed [NS_SUM_BITS-1:0] ns_sum_t;
+  typedef logic [SFC_BITS-1:0] sfc_t;
+
+  typedef struct packed {
+    ns_t  ns;
+    logic up;
+    logic down;
+  } ns_wrap_t;
+
+  typedef struct packed {
+    logic                      frame;
+    logic [FRAME_TAG_BITS-1:0] tag;
+    logic                      equal;
+    logic                      past;
+    logic                      lost;
+  } verdict_t;
+
+  localparam ns_sum_t BILLION = ns_sum_t'(NS_PER_SECOND);
+  localparam ns_sum_t MINUS_BILLION = -BILLION;
+  localparam ns_sum_t MINUS_TWO_BILLION = -2 * BILLION;
+  localparam incr_t INCR_RESET = tod_incr_nominal(Cfg);
+  localparam ns_sum_t ADDEND_RESET = ns_sum_t'(INCR_RESET[TOD_INCR_BITS-1:TOD_FRAC_BITS]);
+  localparam sfc_t SFC_HALF = sfc_t'(1) << (SFC_BITS - 1);
+
+  // nanoseconds from a sum and its copies one second lower and higher
+  function automatic ns_wrap_t settle(ns_sum_t sum_up, ns_sum_t sum, ns_t sum_down);
+    ns_wrap_t result;
+    result.up   = !sum_up[NS_SUM_BITS-1];
+    result.down = sum[NS_SUM_BITS-1] && !result.up;
+    if (result.up) begin
+      result.ns = sum_up[TOD_NS_BITS-1:0];
+    end else if (!result.down) begin
+      result.ns = sum[TOD_NS_BITS-1:0];
+    end else begin
+      result.ns = sum_down;
+    end
+    return result;
+  endfunction
+
+  // stage 1: commands, fraction and nanosecond addends
+
+  // The fraction and the nanosecond addends run one edge ahead of the time,
+  // so the fraction carry reaches the nanoseconds as a registered carry-in.
+  // The low bits of 10^9 are zero, so the addends one second apart are
+  // concatenations of the increment's nanoseconds. A step can carry two
+  // seconds when it and the nanoseconds are both near 10^9.
+  incr_t                      incr_q;
+  incr_t                      incr_next;
+  incr_ns_t                   incr_ns;
+  ns_sum_t                    step_ns;
+  frac_t                      frac_base;
+  logic     [TOD_FRAC_BITS:0] frac_sum;
+  frac_t                      frac_ahead_q;
+  logic                       carry_q;
+  ns_sum_t                    addend_q;
+  ns_sum_t                    addend_up_q;
+  ns_sum_t                    addend_up2_q;
+  ns_sum_t                    addend_down_q;
+  logic                       set_q;
+  sec_t                       set_sec_q;
+  ns_t                        set_ns_q;
+
+  assign incr_next = ctrl.cmd_rate ? ctrl.incr : incr_q;
+  assign incr_ns   = incr_next[TOD_INCR_BITS-1:TOD_FRAC_BITS];
+  assign step_ns   = ctrl.cmd_step && !ctrl.cmd_set ? ns_sum_t'(signed'(ctrl.step)) : '0;
+  assign frac_base = set_q ? '0 : frac_ahead_q;
+  assign frac_sum  = {1'b0, frac_base} + {1'b0, incr_next[TOD_FRAC_BITS-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      incr_q        <= INCR_RESET;
+      frac_ahead_q  <= INCR_RESET[TOD_FRAC_BITS-1:0];
+      carry_q       <= 1'b0;
+      addend_q      <= ADDEND_RESET;
+      addend_up_q   <= ADDEND_RESET + MINUS_BILLION;
+      addend_up2_q  <= ADDEND_RESET + MINUS_TWO_BILLION;
+      addend_down_q <= ADDEND_RESET + BILLION;
+      set_q         <= 1'b0;
+      set_sec_q     <= '0;
+      set_ns_q      <= '0;
+    end else begin
+      incr_q        <= incr_next;
+      frac_ahead_q  <= frac_sum[TOD_FRAC_BITS-1:0];
+      carry_q       <= frac_sum[TOD_FRAC_BITS];
+      addend_q      <= step_ns + ns_sum_t'(incr_ns);
+      addend_up_q   <= step_ns + {MINUS_BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
+      addend_up2_q  <= step_ns + {MINUS_TWO_BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
+      addend_down_q <= step_ns + {BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
+      set_q         <= ctrl.cmd_set;
+      if (ctrl.cmd_set) begin
+        set_sec_q <= ctrl.set_sec;
+        set_ns_q  <= ctrl.set_ns;
+      end
+    end
+  end
+
+  // stage 2: time and pps
+
+  ns_sum_t  time_up2;
+  ns_wrap_t time_wrap;
+  logic     up2;
+  ns_t      ns_next;
+  sec_t     sec_next;
+
+  assign time_up2 = ns_sum_t'(now.ns) + addend_up2_q + ns_sum_t'(carry_q);
+  assign up2 = !time_up2[NS_SUM_BITS-1];
+  assign ns_next = up2 ? time_up2[TOD_NS_BITS-1:0] : time_wrap.ns;
+  assign time_wrap = settle(
+      ns_sum_t'(now.ns) + addend_up_q + ns_sum_t'(carry_q),
+      ns_sum_t'(now.ns) + addend_q + ns_sum_t'(carry_q),
+      ns_t'(ns_sum_t'(now.ns) + addend_down_q + ns_sum_t'(carry_q))
+  );
+
+  always_comb begin
+    sec_next = now.sec;
+    if (up2) begin
+      sec_next = now.sec + sec_t'(2);
+    end else if (time_wrap.up) begin
+      sec_next = now.sec + 1'b1;
+    end else if (time_wrap.down) begin
+      sec_next = now.sec - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+      pps <= 1'b0;
+    end else if (set_q) begin
+      now.sec  <= set_sec_q;
+      now.ns   <= set_ns_q;
+      now.frac <= '0;
+      pps      <= 1'b0;
+    end else begin
+      now.sec  <= sec_next;
+      now.ns   <= ns_next;
+      now.frac <= frac_ahead_q;
+      pps      <= time_wrap.up && !up2;
+    end
+  end
+
+  // arrival stage 1: offset times increment
+
+  logic [PRODUCT_BITS-1:0] product;
+  incr_t product_q;
+  logic [BACK_INCR_BITS-1:0] back_incr_q;
+  logic mark_valid_q;
+  logic [FRAME_TAG_BITS-1:0] mark_tag_q;
+
+  // the offset is below W, so the scaled product is below the increment
+  assign product = psync_mark.bit_offset[OFFSET_BITS-1:0] * incr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_q    <= '0;
+      back_incr_q  <= '0;
+      mark_valid_q <= 1'b0;
+      mark_tag_q   <= '0;
+    end else begin
+      back_incr_q  <= incr_q * BACK_BITS'(BACK_EDGES);
+      mark_valid_q <= psync_mark.valid;
+      if (psync_mark.valid) begin
+        product_q  <= product[PRODUCT_BITS-1:OFFSET_BITS];
+        mark_tag_q <= psync_mark.frame_tag;
+      end
+    end
+  end
+
+  // arrival stage 2: distance from the current time
+
+  logic signed [DELTA_BITS-1:0] delta_q;
+  logic delta_valid_q;
+  logic [FRAME_TAG_BITS-1:0] delta_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_q       <= '0;
+      delta_valid_q <= 1'b0;
+      delta_tag_q   <= '0;
+    end else begin
+      delta_valid_q <= mark_valid_q;
+      if (mark_valid_q) begin
+        delta_q <= DELTA_BITS'(product_q) - DELTA_BITS'(back_incr_q);
+        delta_tag_q <= mark_tag_q;
+      end
+    end
+  end
+
+  // arrival stage 3: fraction and nanosecond addends
+
+  logic signed [ADJUST_BITS-1:0] adjust;
+  logic [TOD_FRAC_BITS:0] base_frac_sum;
+  sec_t base_sec_q;
+  ns_t base_ns_q;
+  frac_t base_frac_q;
+  logic base_carry_q;
+  ns_sum_t adjust_q;
+  ns_sum_t adjust_up_q;
+  ns_sum_t adjust_down_q;
+  logic base_valid_q;
+  logic [FRAME_TAG_BITS-1:0] base_tag_q;
+
+  assign adjust = delta_q[DELTA_BITS-1:TOD_FRAC_BITS];
+  assign base_frac_sum = {1'b0, now.frac} + {1'b0, delta_q[TOD_FRAC_BITS-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_sec_q    <= '0;
+      base_ns_q     <= '0;
+      base_frac_q   <= '0;
+      base_carry_q  <= 1'b0;
+      adjust_q      <= '0;
+      adjust_up_q   <= '0;
+      adjust_down_q <= '0;
+      base_valid_q  <= 1'b0;
+      base_tag_q    <= '0;
+    end else begin
+      base_valid_q <= delta_valid_q;
+      if (delta_valid_q) begin
+        base_sec_q    <= now.sec;
+        base_ns_q     <= now.ns;
+        base_frac_q   <= base_frac_sum[TOD_FRAC_BITS-1:0];
+        base_carry_q  <= base_frac_sum[TOD_FRAC_BITS];
+        adjust_q      <= ns_sum_t'(adjust);
+        adjust_up_q   <= ns_sum_t'(adjust) + MINUS_BILLION;
+        adjust_down_q <= ns_sum_t'(adjust) + BILLION;
+        base_tag_q    <= delta_tag_q;
+      end
+    end
+  end
+
+  // arrival stage 4: nanoseconds and seconds
+
+  ns_wrap_t arrival_wrap;
+  sec_t arrival_sec;
+  hbl_tod_time_t arrival_q;
+  logic arrival_valid_q;
+  logic [FRAME_TAG_BITS-1:0] arrival_tag_q;
+
+  assign arrival_wrap = settle(
+      ns_sum_t'(base_ns_q) + adjust_up_q + ns_sum_t'(base_carry_q),
+      ns_sum_t'(base_ns_q) + adjust_q + ns_sum_t'(base_carry_q),
+      ns_t'(ns_sum_t'(base_ns_q) + adjust_down_q + ns_sum_t'(base_carry_q))
+  );
+
+  always_comb begin
+    arrival_sec = base_sec_q;
+    if (arrival_wrap.up) begin
+      arrival_sec = base_sec_q + 1'b1;
+    end else if (arrival_wrap.down) begin
+      arrival_sec = base_sec_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_q       <= '0;
+      arrival_valid_q <= 1'b0;
+      arrival_tag_q   <= '0;
+    end else if (base_valid_q) begin
+      arrival_q.sec   <= arrival_sec;
+      arrival_q.ns    <= arrival_wrap.ns;
+      arrival_q.frac  <= base_frac_q;
+      arrival_valid_q <= 1'b1;
+      arrival_tag_q   <= base_tag_q;
+    end
+  end
+
+  // frame verdicts
+
+  // An arm drops the verdicts in flight, because they were compared with the
+  // previous target and belong to frames received before the arm.
+  sfc_t sfc_distance;
+  logic in_sync;
+  logic in_sync_q;
+  verdict_t verdict_in;
+  verdict_t [VERDICT_DELAY-1:0] verdict_q;
+  sfc_t target_q;
+
+  assign in_sync = sync_status.state == HBL_SYNC_SYNC;
+  assign sfc_distance = frame_info.sfc - target_q;
+  assign verdict_in.frame = frame_info.valid && frame_info.sfc_ok;
+  assign verdict_in.tag = frame_info.frame_tag;
+  assign verdict_in.equal = sfc_distance == '0;
+  assign verdict_in.past = sfc_distance != '0 && sfc_distance <= SFC_HALF;
+  assign verdict_in.lost = in_sync_q && !in_sync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sync_q <= 1'b0;
+      verdict_q <= '0;
+    end else begin
+      in_sync_q <= in_sync;
+      if (ctrl.cmd_arm) begin
+        verdict_q <= '0;
+      end else begin
+        verdict_q <= {verdict_q[VERDICT_DELAY-2:0], verdict_in};
+      end
+    end
+  end
+
+  // capture state
+
+  verdict_t verdict;
+  logic command;
+  logic hit;
+  logic commit;
+  logic give_up;
+
+  assign verdict = verdict_q[VERDICT_DELAY-1];
+  assign command = ctrl.cmd_arm || ctrl.cmd_disarm;
+  assign hit = verdict.frame && verdict.equal && arrival_valid_q && arrival_tag_q == verdict.tag;
+  assign commit = status.armed && !command && hit;
+  assign give_up = status.armed && !command && !hit &&
+      (verdict.frame && verdict.past || verdict.lost);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status        <= '0;
+      target_q      <= '0;
+      capture_event <= 1'b0;
+    end else begin
+      if (command) begin
+        status.armed <= ctrl.cmd_arm && !ctrl.cmd_disarm;
+      end else if (commit || give_up) begin
+        status.armed <= 1'b0;
+      end
+      if (ctrl.cmd_arm) begin
+        status.done   <= 1'b0;
+        status.missed <= 1'b0;
+        target_q      <= ctrl.capture_sfc;
+      end else if (commit) begin
+        status.done     <= 1'b1;
+        status.captured <= arrival_q;
+      end else if (give_up) begin
+        status.missed <= 1'b1;
+      end
+      capture_event <= commit || give_up;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    psync_mark.bit_offset,
+    product[OFFSET_BITS-1:0],
+    frame_info.ponid,
+    frame_info.ponid_ok,
+    sync_status.los,
+    sync_status.bit_offset
+  };
+
+  initial begin
+    assert (BILLION[INCR_NS_BITS-1:0] == '0)
+    else $fatal(1, "10^9 has set bits below the increment's nanoseconds");
+    assert (BACK_EDGES + VERDICT_DELAY < CAPTURE_WINDOW)
+    else $fatal(1, "mark latency too long for the capture window");
+  end
+
+  // time order
+
+  // the seconds advance modulo 2^48, by two at most after a step
+  logic step_back_q;
+  hbl_tod_time_t previous_q;
+  sec_t sec_advance;
+  logic forward;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_back_q <= 1'b0;
+      previous_q  <= '0;
+    end else begin
+      step_back_q <= step_ns[NS_SUM_BITS-1];
+      previous_q  <= now;
+    end
+  end
+
+  assign sec_advance = now.sec - previous_q.sec;
+  assign forward = sec_advance == sec_t'(1) || sec_advance == sec_t'(2) ||
+      sec_advance == '0 && {now.ns, now.frac} >= {previous_q.ns, previous_q.frac};
+
+  ap_time_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_q && !step_back_q |=> forward)
+  else $error("time ran backwards without a set or negative step");
+
+  ap_ns_range :
+  assert property (@(posedge clk) disable iff (!rst_n) now.ns < ns_t'(NS_PER_SECOND))
+  else $error("nanoseconds reached 10^9");
+
+  ap_pps_second :
+  assert property (@(posedge clk) disable iff (!rst_n) pps |-> now.sec == $past(now.sec) + 1'b1)
+  else $error("pps without a seconds increment");
+
+  // capture
+
+  logic committed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_q <= 1'b0;
+    end else if (ctrl.cmd_arm) begin
+      committed_q <= 1'b0;
+    end else if (commit) begin
+      committed_q <= 1'b1;
+    end
+  end
+
+  ap_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !committed_q)
+  else $error("second commit for one arm");
+
+  ap_event_edges :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_event == ($rose(
+      status.done
+  ) || $rose(
+      status.missed
+  )))
+  else $error("capture event without done or missed rising");
+
+  ap_arrival_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status.armed && verdict.frame && verdict.equal |-> arrival_valid_q &&
+      arrival_tag_q == verdict.tag)
+  else $error("target frame without the arrival of its PSync");
+`endif
+
+endmodule
