@@ -158,3 +158,81 @@ Second review
        count are equal and at most 16.
      - The RS decoder testbench's constructed-syndrome cases (32 and 17
        errors).
+
+Review of the upstream and time-of-day specification
+----------------------------------------------------
+
+The specification of the upstream path and the time of day added rules to
+the plan (the verdict edge, the payload deadline, eight held bursts, the
+minimum burst spacing). It was reviewed in the same way before its RTL was
+integrated, and the text was changed for each case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - UR-1
+     - high
+     - A payload source meeting a duty rule counted in beats underran: with
+       13-word packets ending in an empty TLAST beat, five beats per 8-edge
+       burst at half duty lost two edges a burst, and the 24th burst of a
+       train underran.
+     - The source rule counts words, at least 8 x 2W/32 words in every 16
+       cycles with ``s_axis_tready`` high.
+     - Listed in the test plan.
+   * - UR-2
+     - high
+     - After a 10 µs stop of the line clock, the time base had lost about
+       1,555 edges, and every held burst and queued grant went out 99,500
+       upstream bits late until loss of frame, three frames later.
+     - A detected stop is taken as loss of signal when the clock resumes,
+       which flushes the upstream path and drops the frame timing, and a
+       sticky ``CDC_STATUS.stopped`` bit records it.
+     - Listed in the test plan.
+   * - UR-3
+     - high
+     - An APB reset during a stop of the line clock lifted the APB-side force
+       on ``tx_en`` and left the laser on while ``presetn`` was low.
+     - The stop detector is reset by the line reset only.
+     - Listed in the test plan.
+   * - UR-4
+     - high
+     - Four milliseconds after the last burst p, the modular comparison with
+       u1(p) wrapped in the 2^26 time base and every grant was rejected as
+       OVERLAP for 3.4 ms.
+     - The block forgets p once its window has ended. This is equivalent to
+       the specification's rule, because a grant that is not LATE starts
+       more than 4,096 bits after that.
+     - Listed in the test plan.
+   * - UR-5
+     - medium
+     - With one valid grant and seven rejected ones repeating, a verdict was
+       due at every edge and no outcome could ever be given.
+     - An outcome that has waited 8 edges takes the port. The check edge
+       c(k) is defined as the first edge free of an outcome.
+     - Listed in the test plan.
+   * - UR-6
+     - medium
+     - After a backward SFC jump the frame table held one SFC low byte
+       twice, and a grant for the new frame was timed from the old one.
+     - A new entry removes an older one with the same low byte, and a frame
+       that fails HEC still takes a slot.
+     - Listed in the test plan.
+   * - UR-7
+     - medium
+     - A change of the XG-PON strobe phase mid-burst asked for ``tx_en`` 0 on
+       a word the block had already presented.
+     - The first word of the new phase is the old one's, then ``tx_en`` is 0
+       for four strobes and the held bursts are abandoned.
+     - Listed in the test plan.
+   * - UR-8
+     - medium
+     - OVERLAP with the lag in force at the check let a grant through whose
+       window overlapped the previous one after a lag write.
+     - The check uses the lag recorded for the previous burst.
+     - Listed in the test plan.

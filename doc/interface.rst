@@ -610,10 +610,10 @@ bits.
   seen. ``tx_data`` and ``tx_en`` change only right after an edge with the
   strobe high, and only their values at strobe edges are defined. Until the
   first strobe after a line reset ``tx_en`` is 0. When the phase changes,
-  the word taken at the first strobe of the new phase is the one prepared
-  for the old phase, ``tx_en`` is 0 for the next four strobes, and every
-  burst the block holds is abandoned as on a flush (the queued grants are
-  not flushed).
+  the word taken at the first strobe of the new phase can be the one
+  prepared for the old phase, ``tx_en`` is 0 at the next four strobes, and
+  every burst whose window meets those strobes is abandoned, with ``tx_en``
+  0 for the rest of its window. Later bursts follow the new phase.
 
 Upstream words are 4 bytes, so one upstream word is 32 upstream bits. Grant
 start times and lengths are counted in upstream words. The upstream frame
@@ -793,15 +793,18 @@ the checks are, in this order, and the first that holds gives the verdict:
    * - ISSUED
      - none of the above
 
-A burst's ``tx_en`` window has ended at every edge v with tau(v) > u1 + lag.
+A burst's ``tx_en`` window has ended from the edge at which the transmit word
+holding its bit u1 + lag is taken (in XG-PON, the strobe edge the block
+expects from the strobes it has seen).
 ``LASER_CTRL``, ``ISSUE_LEAD`` and ``PROFILE_COUNT`` are used as in force at
 c(k): a write whose APB access completes before c(k) applies to the grant,
 one whose access starts after c(k) does not.
 
 A rejected grant's verdict is on ``grant_rsp`` at edge c(k). A grant that
 passes is issued, and its ISSUED verdict given, at the first edge v >= c(k)
-with tau(v) >= I, no outcome on ``grant_rsp`` and the block holds fewer than eight issued bursts whose
-``tx_en`` window has not ended. The ``lead`` and ``lag`` in force at c(k),
+with tau(v) >= I and no outcome on ``grant_rsp``, while the block holds
+fewer than eight issued bursts whose ``tx_en`` window has not ended and
+fewer than 32 issued grants wait for their outcome. The ``lead`` and ``lag`` in force at c(k),
 and the profile bank active at c(k), are used for the grant's burst.
 Because the burst window of an issued grant must end before the next one
 begins, and each burst begins at least 8W upstream bits after the previous
