@@ -1,0 +1,301 @@
+module hbl_us_tx_output #(
+    parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64,
+    parameter int unsigned PTR_BITS = 7,
+    localparam int unsigned W = Cfg.width,
+    localparam int unsigned SLOTS = hbl_pkg::BUILDER_BURSTS,
+    localparam int unsigned SLOT_BITS = $clog2(SLOTS),
+    localparam int unsigned SHIFT_BITS = $clog2(W)
+) (
+    input  logic                                             clk,
+    // rst_n also disables the checks at the end of the module
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                             rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                             flush,
+    input  logic [hbl_pkg::US_TIME_BITS-1:0]                 now,
+    input  logic                                             tx_strobe,
+    output logic                                             advance,
+    input  logic [             PTR_BITS-1:0]                 issue_count,
+    input  logic [             PTR_BITS-1:0]                 started_count,
+    input  logic                                             window_push,
+    input  logic [            SLOT_BITS-1:0]                 window_slot,
+    input  logic [hbl_pkg::US_TIME_BITS-1:0]                 window_first,
+    input  logic [hbl_pkg::US_TIME_BITS-1:0]                 window_last,
+    input  logic [                      1:0]                 lane_valid,
+    input  logic [                      1:0]                 lane_start,
+    input  logic [                      1:0][SHIFT_BITS-1:0] lane_shift,
+    input  logic [                      1:0][ SLOT_BITS-1:0] lane_slot,
+    input  logic [                      1:0][         W-1:0] lane_word,
+    output logic [                    W-1:0]                 tx_data,
+    output logic [                    W-1:0]                 tx_en,
+    output logic                                             window_taken
+);
+
+  import hbl_pkg::*;
+
+  localparam int unsigned R = us_bit_ratio(Cfg);
+  localparam int unsigned STEP = W / R;
+  localparam int unsigned BLANK_STROBES = 4;
+  localparam int unsigned BLANK_BITS = $clog2(BLANK_STROBES);
+  localparam int unsigned PHASE_BITS = 3;
+
+  typedef logic [PTR_BITS-1:0] ptr_t;
+  typedef logic [SLOT_BITS-1:0] slot_t;
+  typedef logic [US_TIME_BITS-1:0] time_t;
+  typedef logic [W-1:0] word_t;
+
+  // transmit word slots
+
+  logic load;
+  logic phase_change;
+  logic expected;
+
+  if (R == 1) begin : g_every_edge
+    assign advance      = 1'b1;
+    assign load         = 1'b1;
+    assign phase_change = 1'b0;
+    assign expected     = 1'b1;
+
+    logic unused_strobe;
+    assign unused_strobe = tx_strobe;
+  end else begin : g_strobe
+    logic                  strobe_q;
+    logic                  known_q;
+    logic [PHASE_BITS-1:0] phase_q;
+
+    // the first strobe after reset counts as a change of phase
+    assign load         = tx_strobe;
+    assign phase_change = tx_strobe && !expected;
+    assign advance      = strobe_q;
+    assign expected     = known_q && phase_q == PHASE_BITS'(R - 1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        strobe_q <= 1'b0;
+        known_q  <= 1'b0;
+        phase_q  <= '0;
+      end else begin
+        strobe_q <= tx_strobe;
+        if (tx_strobe) begin
+          known_q <= 1'b1;
+          phase_q <= '0;
+        end else if (phase_q != '1) begin
+          phase_q <= phase_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [BLANK_BITS-1:0] blank_q;
+  logic                  blank;
+
+  assign blank = phase_change || blank_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blank_q <= '0;
+    end else if (phase_change) begin
+      blank_q <= BLANK_BITS'(BLANK_STROBES - 1);
+    end else if (load && blank_q != '0) begin
+      blank_q <= blank_q - 1'b1;
+    end
+  end
+
+  // time of the word loaded at the coming edge
+
+  time_t word_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_time_q <= '0;
+    end else begin
+      word_time_q <= now + time_t'(W + STEP);
+    end
+  end
+
+  // tx_en windows, by issue slot
+
+  time_t [SLOTS-1:0] first_q;
+  time_t [SLOTS-1:0] last_q;
+  logic  [SLOTS-1:0] valid_q;
+  logic  [SLOTS-1:0] cut_q;
+  ptr_t              head_q;
+  logic              ended;
+  logic  [      1:0] pending_q;
+  word_t             enable;
+
+  function automatic word_t window_mask(time_t first, time_t last, time_t start);
+    time_t to_first;
+    time_t to_last;
+    word_t from_first;
+    word_t up_to_last;
+    to_first = first - start;
+    to_last  = last - start;
+    if (to_first[US_TIME_BITS-1] || to_first == '0) begin
+      from_first = '1;
+    end else if (to_first >= time_t'(W)) begin
+      from_first = '0;
+    end else begin
+      from_first = word_t'('1) >> to_first[SHIFT_BITS-1:0];
+    end
+    if (to_last[US_TIME_BITS-1]) begin
+      up_to_last = '0;
+    end else if (to_last >= time_t'(W - 1)) begin
+      up_to_last = '1;
+    end else begin
+      up_to_last = ~(word_t'('1) >> (to_last[SHIFT_BITS-1:0] + 1'b1));
+    end
+    return from_first & up_to_last;
+  endfunction
+
+  // slots and records are selected by the low bits of a burst count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_t slot_of(ptr_t index);
+    return slot_t'(index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    time_t to_last;
+    enable = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (valid_q[slot_of(head_q+ptr_t'(i))] && !cut_q[slot_of(head_q+ptr_t'(i))]) begin
+        enable |= window_mask(first_q[slot_of(head_q+ptr_t'(i))], last_q[slot_of(head_q+ptr_t'(i))],
+                              word_time_q);
+      end
+    end
+    to_last = last_q[slot_of(head_q)] - word_time_q;
+    ended   = valid_q[slot_of(head_q)] && $signed(to_last) < $signed(time_t'(W));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q   <= '0;
+      last_q    <= '0;
+      valid_q   <= '0;
+      cut_q     <= '0;
+      head_q    <= '0;
+      pending_q <= '0;
+    end else begin
+      if (window_push) begin
+        first_q[window_slot] <= window_first;
+        last_q[window_slot]  <= window_last;
+        valid_q[window_slot] <= 1'b1;
+        cut_q[window_slot]   <= 1'b0;
+      end
+      if (flush) begin
+        valid_q   <= '0;
+        head_q    <= issue_count;
+        pending_q <= '0;
+      end else begin
+        pending_q <= pending_q + 2'(load && ended) - 2'(window_taken);
+        if (load) begin
+          if (ended) begin
+            valid_q[slot_of(head_q)] <= 1'b0;
+            head_q                   <= head_q + 1'b1;
+          end
+        end
+        // a burst already started is not sent after a change of phase
+        if (phase_change) begin
+          for (int i = 0; i < SLOTS; i++) begin
+            if ($signed(started_count - (head_q + ptr_t'(i))) > 0) begin
+              cut_q[slot_of(head_q+ptr_t'(i))] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // the window's last word is taken at the strobe after the one that loaded
+  // it; the strobe is predicted, so that burst_ready has no path from tx_strobe
+  assign window_taken = pending_q != '0 && expected;
+
+  // burst words shifted to their bit position, one lane per burst parity
+
+  word_t [1:0]                 current;
+  word_t [1:0]                 previous_q;
+  logic  [1:0][SHIFT_BITS-1:0] shift;
+  logic  [1:0][SHIFT_BITS-1:0] shift_q;
+  slot_t [1:0]                 slot;
+  slot_t [1:0]                 slot_q;
+  word_t [1:0]                 placed;
+  word_t                       data;
+
+  always_comb begin
+    data = '0;
+    for (int l = 0; l < 2; l++) begin
+      current[l] = lane_valid[l] ? lane_word[l] : '0;
+      shift[l]   = lane_start[l] ? lane_shift[l] : shift_q[l];
+      slot[l]    = lane_start[l] ? lane_slot[l] : slot_q[l];
+      placed[l]  = word_t'({previous_q[l], current[l]} >> shift[l]);
+      if (!cut_q[slot[l]]) begin
+        data |= placed[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_q <= '0;
+      shift_q    <= '0;
+      slot_q     <= '0;
+    end else if (flush) begin
+      previous_q <= '0;
+    end else if (load) begin
+      previous_q <= current;
+      shift_q    <= shift;
+      slot_q     <= slot;
+    end
+  end
+
+  // transmit outputs
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_data <= '0;
+      tx_en   <= '0;
+    end else if (load) begin
+      tx_data <= (blank || flush) ? '0 : data;
+      tx_en   <= (blank || flush) ? '0 : enable;
+    end
+  end
+
+`ifndef SYNTHESIS
+  ap_data_inside_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_data & ~tx_en) == '0)
+  else $error("transmit data outside tx_en");
+
+  ap_enable_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n) load && !blank && !flush && enable != '0 |->
+      valid_q[slot_of(
+      head_q
+  )])
+  else $error("tx_en outside every held burst's window");
+
+  ap_windows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(issue_count - head_q) >= 0)
+  else $error("window ended before its burst was issued");
+
+  ap_one_window_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) load && ended |-> !(valid_q[slot_of(
+      head_q+1'b1
+  )] && $signed(
+      last_q[slot_of(head_q+1'b1)] - word_time_q
+  ) < $signed(
+      time_t'(W)
+  )))
+  else $error("two burst windows end in one transmit word");
+
+  ap_window_order :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[slot_of(
+      head_q
+  )] && valid_q[slot_of(
+      head_q+1'b1
+  )] |-> $signed(
+      first_q[slot_of(head_q+1'b1)] - last_q[slot_of(head_q)]
+  ) > 0)
+  else $error("burst windows overlap");
+`endif
+
+endmodule
