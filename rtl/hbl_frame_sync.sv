@@ -141,6 +141,7 @@ module hbl_frame_sync #(
   logic frame_lost;
   logic gain;
   logic hunt_word;
+  logic mode_change;
   logic in_frame;
   logic in_psbd;
   logic [CANDIDATES-1:0] taken;
@@ -173,8 +174,11 @@ module hbl_frame_sync #(
       gain = win_any && !blocked;
     end
 
-    // hunting resumes in the word where the frame was lost
-    hunt_word = !blocked && !gain && (state_q != HBL_SYNC_SYNC || frame_lost);
+    // hunting resumes in the word where the frame was lost. The aligner takes
+    // a new mode at this edge while hunting, so that word starts no candidate
+    // under the old one.
+    mode_change = state_q == HBL_SYNC_HUNT && ctrl.compat != compat;
+    hunt_word = !blocked && !gain && !mode_change && (state_q != HBL_SYNC_SYNC || frame_lost);
 
     cand_d = cand_q;
     slip_load_d = 1'b0;
