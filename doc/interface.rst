@@ -462,7 +462,7 @@ the deserializer's original word boundary. With the default confirm count
 sync is declared at the second PSync from any initial offset in both modes.
 
 The mode and the match distance follow the register while the state is
-hunt. The confirm and loss counts follow it while the state is hunt and are
+hunt, and a hunt word in which a new mode is taken starts no candidate. The confirm and loss counts follow it while the state is hunt and are
 also taken in the word in which sync is lost. All four are held otherwise,
 so a change takes effect from the next hunt. Because the comparison is
 pipelined, a new match distance applies only to words compared after it is
