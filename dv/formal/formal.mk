@@ -1,0 +1,27 @@
+# proofs of the frame synchronizer, and the same properties in the simulator
+
+SBY ?= sby
+FORMAL_OUT := $(OUT)/formal
+FORMAL_SYNC_TASKS := w32 w64 single_w32 single_w64 mode_w32
+FORMAL_SVA_RUNS := w64:BUILD=3 single_w32:BUILD=2,SINGLE_PSYNC=1
+
+FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
+	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result)
+
+formal_comma := ,
+sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_SVA_RUNS)))))
+
+.PHONY: formal
+
+formal: $(FORMAL_RESULTS)
+	$(call summary,$^)
+
+# sby exits 0 only on a proof, and the status file must say so too, so an
+# undecided, unknown or timed-out task fails
+$(FORMAL_OUT)/sync_%.result: FORCE
+	$(call record,formal sync $*,$(SBY) -f -d $(FORMAL_OUT)/sync_$* dv/formal/sync.sby $* \
+	  && grep -q '^PASS' $(FORMAL_OUT)/sync_$*/status)
+
+$(FORMAL_OUT)/sva_%.result: FORCE
+	$(call record,formal sva $*,$(SIM_RUN) $(FORMAL_OUT)/sva_$* 1 tb_fv_frame_sync \
+	  -f dv/formal/files.f $(call sva_parameters,$*))
