@@ -2,7 +2,13 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/coverage.mk
 
+# shipped builds, then the parameter-range builds that are only linted and
+# elaborated; the index is the one of hbl_pkg::build_cfg()
 BUILDS := xgpon_w32 xgpon_w64 xgspon_w32 xgspon_w64
+CHECK_BUILDS := $(BUILDS) range_min range_max
+BUILD_INDEX := xgpon_w32:0 xgpon_w64:1 xgspon_w32:2 xgspon_w64:3 range_min:4 range_max:5
+build_index = $(patsubst $(1):%,%,$(filter $(1):%,$(BUILD_INDEX)))
+
 OUT := build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
@@ -14,33 +20,46 @@ RTL_LIST := rtl/hbl_onu_phy.f
 MACRO_MODELS := dv/models/fakeregfile_128x64.sv
 MACROS := fakeregfile_128x64
 TEST_LIST := dv/tests.list
+SIM_LIST := dv/tests_sim.list
 RUN_TEST := bash dv/run_test.sh
+HARNESS_JOBS ?= 2
+WRAPPER := syn/hbl_onu_phy_build.sv
+WRAPPER_TOP := hbl_onu_phy_build
 
 MAKEFLAGS += --no-print-directory --output-sync=target --keep-going -j$(JOBS)
 export TEST_LIST PYTHON VERILATOR SIM_TAG SIM_RUN TEST_TIMEOUT
 export PYTHONDONTWRITEBYTECODE := 1
 export HARNESS_ROOT := $(abspath $(OUT)/top)
 
-wrapper = syn/hbl_onu_phy_$(1).sv
-
 # results: every check writes one record, PASS or FAIL, and never stops make
 
-LINT_RESULTS := $(foreach b,$(BUILDS),$(OUT)/lint/verilator.$(b).result $(OUT)/lint/slang.$(b).result)
-ELAB_RESULTS := $(foreach b,$(BUILDS),$(OUT)/elab/$(b).result)
+LINT_RESULTS := $(foreach b,$(CHECK_BUILDS),$(OUT)/lint/verilator.$(b).result $(OUT)/lint/slang.$(b).result)
+ELAB_RESULTS := $(foreach b,$(CHECK_BUILDS),$(OUT)/elab/$(b).result)
 
-# test ids are NAME.RUNNER; ONLY='rs_%' keeps the matching ones
-TEST_IDS := $(shell $(RUN_TEST) --ids $(TEST_LIST) $(SIM_TAG))
+# test ids are NAME.RUNNER, longest first; ONLY='rs_%' keeps the matching ones.
+# Verilator runs the whole list, the simulator every unit testbench and the
+# top-level tests named in SIM_LIST, and test-all runs the whole list in both.
+TEST_IDS := $(shell $(RUN_TEST) --ids $(TEST_LIST) $(SIM_TAG) $(SIM_LIST))
+ALL_TEST_IDS := $(shell $(RUN_TEST) --ids $(TEST_LIST) $(SIM_TAG))
 ifdef ONLY
 TEST_IDS := $(filter $(ONLY),$(TEST_IDS))
+ALL_TEST_IDS := $(filter $(ONLY),$(ALL_TEST_IDS))
 endif
 TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(TEST_IDS)))
+ALL_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(ALL_TEST_IDS)))
 
-# each top-level test waits for its harness build, shared with the others
+# Each top-level test waits for its own harness build only. The builds come
+# first in every goal, so make starts them all before the tests, and the unit
+# testbenches fill the other slots meanwhile.
 HARNESS_OF := $(shell $(RUN_TEST) --harness $(TEST_LIST) $(SIM_TAG))
 harness_id = $(word 1,$(subst :, ,$(1)))
 harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
-$(foreach pair,$(HARNESS_OF),$(if $(filter $(call harness_id,$(pair)),$(TEST_IDS)),\
+harnesses_of = $(sort $(foreach pair,$(HARNESS_OF),\
+  $(if $(filter $(call harness_id,$(pair)),$(1)),$(call harness_stamp,$(pair)))))
+$(foreach pair,$(HARNESS_OF),$(if $(filter $(call harness_id,$(pair)),$(ALL_TEST_IDS) $(TEST_IDS)),\
   $(eval $(OUT)/test/$(call harness_id,$(pair)).result: | $(call harness_stamp,$(pair)))))
+HARNESSES := $(call harnesses_of,$(TEST_IDS))
+ALL_HARNESSES := $(call harnesses_of,$(ALL_TEST_IDS))
 
 # record NAME, COMMAND: the command's output goes to the log beside the record
 define record
@@ -60,37 +79,41 @@ define summary
 	[ $$fail -eq 0 ]
 endef
 
-.PHONY: all ci lint test elab mutants versions clean FORCE
+.PHONY: all ci lint test test-all elab mutants versions clean FORCE
 
 all: ci
 
-ci: $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(OUT)/mutants.result
-	$(call summary,$^)
+# the summary counts results only; a failed harness build fails its tests
+ci: $(HARNESSES) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
+	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)
 	$(call summary,$^)
 
-test: $(TEST_RESULTS)
-	$(call summary,$^)
+test: $(HARNESSES) $(TEST_RESULTS)
+	$(call summary,$(filter %.result,$^))
+
+test-all: $(ALL_HARNESSES) $(ALL_TEST_RESULTS)
+	$(call summary,$(filter %.result,$^))
 
 elab: $(ELAB_RESULTS)
 	$(call summary,$^)
 
-# lint: Verilator and slang on each shipped build, warnings included
+# lint: Verilator and slang on each build, warnings included
 
 $(OUT)/lint/verilator.%.result: FORCE
-	$(call record,lint verilator $*,$(VERILATOR) --lint-only -Wall --top-module hbl_onu_phy_$* \
-	  -F $(RTL_LIST) $(MACRO_MODELS) $(call wrapper,$*))
+	$(call record,lint verilator $*,$(VERILATOR) --lint-only -Wall --top-module $(WRAPPER_TOP) \
+	  -GBUILD=$(call build_index,$*) -F $(RTL_LIST) $(MACRO_MODELS) $(WRAPPER))
 
 $(OUT)/lint/slang.%.result: FORCE
-	$(call record,lint slang $*,$(SLANG) -Werror --top hbl_onu_phy_$* \
-	  -F $(RTL_LIST) $(MACRO_MODELS) $(call wrapper,$*))
+	$(call record,lint slang $*,$(SLANG) -Werror --top $(WRAPPER_TOP) \
+	  -G BUILD=$(call build_index,$*) -F $(RTL_LIST) $(MACRO_MODELS) $(WRAPPER))
 
 # elab: synthesis reads each build with the macro as a black box
 
 $(OUT)/elab/%.result: FORCE
-	$(call record,elab $*,$(call elab_cmd,hbl_onu_phy_$*,$(MACRO_MODELS),$(MACROS),\
-	  -F $(RTL_LIST) $(call wrapper,$*)))
+	$(call record,elab $*,$(call elab_cmd,$(WRAPPER_TOP),$(MACRO_MODELS),$(MACROS),\
+	  -F $(RTL_LIST) $(WRAPPER),BUILD=$(call build_index,$*)))
 
 # test: one record per list entry and runner
 
@@ -100,7 +123,7 @@ $(OUT)/test/%.result: FORCE
 $(HARNESS_ROOT)/%.stamp: FORCE
 	@mkdir -p $(@D)
 	@if env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD=$(basename $*) \
-	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=1 build \
+	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=$(HARNESS_JOBS) build \
 	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@
 
 # mutants: each drawn row of the table applied to a copy and run against its test

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/run_test.sh --ids LIST SIM_TAG
+# usage: dv/run_test.sh --ids LIST SIM_TAG [SIM_LIST]
 #        dv/run_test.sh --harness LIST SIM_TAG
 #        dv/run_test.sh OUTDIR NAME.RUNNER
 # reads TEST_LIST, PYTHON, VERILATOR, SIM_TAG, SIM_RUN, TEST_TIMEOUT and
@@ -19,14 +19,43 @@ harness_root=${HARNESS_ROOT:-$PWD/build/top}
 read -r -a verilator_extra <<< "${VERILATOR_EXTRA:-}"
 coverage_dir=${COVERAGE_DIR:-}
 
-# test ids: two per testbench or harness test, one per script
+# test ids: one per script, and per testbench or harness test one for
+# Verilator and one for the simulator. With SIM_LIST the simulator runs every
+# unit testbench and only the harness tests named there. Tests that set the
+# longest time limit come first, so that make starts them before the short
+# ones.
 if [[ ${1:-} == --ids ]]; then
-  awk -v sim="$3" '
+  sim_list=${4:-}
+  # a missing subset list, or a name in it that the test list lacks, gives
+  # an id that fails
+  if [[ -n $sim_list && ! -f $sim_list ]]; then
+    echo "$(basename "$sim_list").$3"
+    exit 0
+  fi
+  awk -v sim="$3" -v sim_list="$sim_list" '
+    BEGIN {
+      if (sim_list != "") {
+        while ((getline line < sim_list) > 0) {
+          if (line ~ /^[[:space:]]*(#|$)/) continue
+          split(line, word)
+          named[word[1]] = 1
+        }
+      }
+    }
     /^[[:space:]]*(#|$)/ { next }
-    $2 == "py" { print $1 ".python"; next }
-    $2 == "sh" { print $1 ".script"; next }
-    { print $1 ".verilator"; print $1 "." sim }
-  ' "$2"
+    {
+      time = 0
+      for (i = 3; i <= NF; i++) if ($i ~ /^timeout=/) time = substr($i, 9)
+    }
+    $2 == "py" { print time, $1 ".python"; next }
+    $2 == "sh" { print time, $1 ".script"; next }
+    {
+      print time, $1 ".verilator"
+      if (sim_list == "" || $2 == "sv" || $1 in named) print time, $1 "." sim
+      delete named[$1]
+    }
+    END { for (name in named) print 0, name "." sim }
+  ' "$2" | sort -s -k1,1nr | cut -d' ' -f2
   exit 0
 fi
 

@@ -25,4 +25,4 @@ rtl/hbl_regs_line.sv
 rtl/hbl_regs.sv
 rtl/hbl_onu_phy.sv
 dv/models/fakeregfile_128x64.sv
-dv/top/tb_top_xgspon_w64.sv
+dv/top/tb_top.sv

@@ -18,10 +18,13 @@ BUILD_JOBS ?= 2
 TOP_BUILD_ROOT ?= $(abspath $(REPO)/../build/top)
 TOP_FILES ?= $(TOP_DIR)/files.f
 
-BUILDS := xgspon_w64 xgspon_w32 xgpon_w64 xgpon_w32
+# shipped builds and their index in hbl_pkg::build_cfg()
+BUILD_INDEX := xgpon_w32:0 xgpon_w64:1 xgspon_w32:2 xgspon_w64:3
+BUILDS := $(foreach pair,$(BUILD_INDEX),$(word 1,$(subst :, ,$(pair))))
 ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of: $(BUILDS))
 endif
+BUILD_NUMBER := $(patsubst $(BUILD):%,%,$(filter $(BUILD):%,$(BUILD_INDEX)))
 
 HBL_W := $(if $(findstring _w32,$(BUILD)),32,64)
 HBL_XGS := $(if $(findstring xgspon,$(BUILD)),1,0)
@@ -37,7 +40,7 @@ FILE_LIST := $(OBJ_DIR)/files.f
 LOG_TAG := $(shell printf '%s' '$(strip $(PLUSARGS))' | tr -c 'A-Za-z0-9' '_')
 LOG := $(OBJ_DIR)/$(TEST)_$(SEED)$(if $(LOG_TAG),_$(LOG_TAG)).log
 
-SV_SRCS := $(shell grep -v '^\s*//' $(TOP_FILES) | grep -v tb_top_) dv/top/tb_top_$(BUILD).sv
+SV_SRCS := $(shell grep -v '^\s*//' $(TOP_FILES) | grep -v 'tb_top[_.]') dv/top/tb_top.sv
 SV_PATHS := $(foreach f,$(SV_SRCS),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
 
 # model sources that carry no main() of their own
@@ -47,7 +50,8 @@ CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h)
 
 CXX_FLAGS := -O2 -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) -I$(TOP_DIR) -I$(REPO)/dv/model
 VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
-	--top-module tb_top -Wno-fatal --build-jobs $(BUILD_JOBS) -Mdir $(OBJ_DIR) -o Vtb_top
+	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal --build-jobs $(BUILD_JOBS) \
+	-Mdir $(OBJ_DIR) -o Vtb_top
 ifeq ($(TRACE),1)
 CXX_FLAGS += -DHBL_TRACE
 VERILATE_FLAGS += --trace-fst

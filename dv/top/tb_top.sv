@@ -1,9 +1,8 @@
-// every build names its wrapper tb_top, so the harness sees one top
-/* verilator lint_off DECLFILENAME */
 module tb_top
   import hbl_pkg::*;
 #(
-    localparam hbl_cfg_t Cfg = HBL_CFG_XGSPON_W64,
+    parameter int unsigned BUILD = HBL_BUILD_XGSPON_W64,
+    localparam hbl_cfg_t Cfg = build_cfg(BUILD),
     localparam int unsigned W = Cfg.width,
     localparam int unsigned UsW = 2 * Cfg.width,
     localparam int unsigned UsLanes = UsW / 32,
@@ -103,4 +102,3 @@ module tb_top
   );
 
 endmodule
-/* verilator lint_on DECLFILENAME */

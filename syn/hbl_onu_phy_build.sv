@@ -1,5 +1,6 @@
-module hbl_onu_phy_xgpon_w64 #(
-    localparam hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGPON_W64,
+module hbl_onu_phy_build #(
+    parameter int unsigned BUILD = hbl_pkg::HBL_BUILD_XGSPON_W64,
+    localparam hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::build_cfg(BUILD),
     localparam int unsigned W = Cfg.width,
     localparam int unsigned US_W = 2 * Cfg.width,
     localparam int unsigned US_LANES = US_W / 32,
@@ -50,6 +51,10 @@ module hbl_onu_phy_xgpon_w64 #(
     output logic                      pslverr,
     output logic                      irq
 );
+
+  if (BUILD >= hbl_pkg::HBL_BUILDS) begin : g_bad_build
+    $error("BUILD %0d is not in the build table", BUILD);
+  end
 
   hbl_pkg::hbl_ds_tuser_t  tuser;
   hbl_pkg::hbl_grant_req_t request;
