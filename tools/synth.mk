@@ -38,11 +38,17 @@ SYNTH_UNITS := \
 	regs_apb:u_onu_phy.u_regs.u_apb \
 	regs_line:u_onu_phy.u_regs.u_line
 
-synth_command = gatesyn tools/synth.tcl -top hbl_onu_phy_$(1) -sdc $(SYNTH_SDC) \
+# the build wrapper takes the build's index in hbl_pkg::build_cfg(), which
+# the includer gives as $(call build_index,BUILD)
+SYNTH_WRAPPER ?= syn/hbl_onu_phy_build.sv
+SYNTH_TOP ?= hbl_onu_phy_build
+
+synth_command = gatesyn tools/synth.tcl -top $(SYNTH_TOP) -parameter BUILD=$(call build_index,$(1)) \
+	-sdc $(SYNTH_SDC) \
 	-out $(SYNTH_OUT)/$(1) -threads $(SYNTH_THREADS) $(addprefix -lib ,$(SYNTH_LIBS)) \
 	$(addprefix -dont_use ,$(SYNTH_DONT_USE)) -reset rst_line_n -reset presetn \
 	-tie_high TIEHIx1_ASAP7_75t_R H -tie_low TIELOx1_ASAP7_75t_R L \
-	$(addprefix -unit ,$(SYNTH_UNITS)) -F $(SYNTH_RTL_LIST) syn/hbl_onu_phy_$(1).sv
+	$(addprefix -unit ,$(SYNTH_UNITS)) -F $(SYNTH_RTL_LIST) $(SYNTH_WRAPPER)
 
 SYNTH_RESULTS := $(foreach b,$(SYNTH_BUILDS),$(SYNTH_OUT)/$(b).result)
 

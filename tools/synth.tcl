@@ -1,4 +1,5 @@
-# gatesyn tools/synth.tcl -top T -sdc S -out DIR [-threads N] [-lib L].. [-dont_use P]..
+# gatesyn tools/synth.tcl -top T [-parameter NAME=VALUE].. -sdc S -out DIR [-threads N]
+#   [-lib L].. [-dont_use P]..
 #   [-reset PORT].. [-tie_high CELL PIN] [-tie_low CELL PIN] [-unit NAME:PATH]..
 #   [-F LIST].. [SOURCE]..
 
@@ -48,11 +49,13 @@ set resets {}
 set ties {}
 set units {}
 set sources {}
+set parameters {}
 
 for {set i 0} {$i < [llength $argv]} {incr i} {
   set word [lindex $argv $i]
   switch -- $word {
     -top { set top [lindex $argv [incr i]] }
+    -parameter { lappend parameters -parameter [lindex $argv [incr i]] }
     -sdc { set sdc [lindex $argv [incr i]] }
     -out { set out [lindex $argv [incr i]] }
     -threads { set threads [lindex $argv [incr i]] }
@@ -93,7 +96,7 @@ if {[llength $ties]} {
 
 # design
 
-read_rtl -top $top $sources
+read_rtl -top $top {*}$parameters $sources
 read_sdc $sdc
 synthesize
 
