@@ -12,6 +12,10 @@ module hbl_ram_1r1w #(
     output logic [    WIDTH-1:0] rd_data
 );
 
+  // A read of the row written in the same cycle returns the old data in
+  // every form, because the register-file macro reads before it writes.
+  // The flop form reads in its own register stage to give the same result.
+
   localparam int unsigned FLOP_LIMIT = 4096;
   localparam int unsigned MACRO_DEPTH = 128;
   localparam int unsigned MACRO_WIDTH = 64;
