@@ -102,6 +102,14 @@ bool Predictor::history_bit(uint64_t rx_bit) const {
 
 void Predictor::push(const RxWord& word) {
   cycle_ = word.cycle;
+
+  // the synchronizer settings follow the register in hunt and are held
+  // from the end of hunt
+  if (state_ == State::kHunt) {
+    lock_cfg_ = sync_cfg_;
+    lock_cfg_.psync_dist = std::min(lock_cfg_.psync_dist, kMaxPsyncDist);
+  }
+
   if (!history_.empty()) ++words_;
   history_.push_back(word);
   if (history_.size() > kHistoryWords) history_.pop_front();
@@ -144,7 +152,6 @@ void Predictor::push(const RxWord& word) {
   }
   Candidate chosen = *best;
   state_ = State::kSync;
-  lock_cfg_ = chosen.config;
   missed_ = 0;
   ++segment_;
   candidates_.clear();
@@ -184,7 +191,7 @@ void Predictor::hunt_window(uint64_t end_rx, std::vector<Candidate>& winners) {
       ++i;
       continue;
     }
-    bool hit = line_bit == candidate.expected_line_bit && distance <= candidate.config.psync_dist;
+    bool hit = line_bit == candidate.expected_line_bit && distance <= lock_cfg_.psync_dist;
     if (!hit) {
       candidates_.erase(candidates_.begin() + long(i));
       continue;
@@ -192,7 +199,7 @@ void Predictor::hunt_window(uint64_t end_rx, std::vector<Candidate>& winners) {
     consumed = true;
     ++candidate.matches;
     candidate.expected_line_bit += int64_t(kFrameBits);
-    unsigned needed = std::max(1u, candidate.config.confirm_count);
+    unsigned needed = std::max(1u, lock_cfg_.confirm_count);
     if (candidate.matches >= needed) {
       Candidate won = candidate;
       won.start_rx = start_rx;
@@ -201,13 +208,11 @@ void Predictor::hunt_window(uint64_t end_rx, std::vector<Candidate>& winners) {
     ++i;
   }
 
-  SyncConfig config = sync_cfg_;
-  config.psync_dist = std::min(config.psync_dist, kMaxPsyncDist);
-  unsigned limit = config.compat ? 1 : kMaxCandidates;
+  unsigned limit = lock_cfg_.compat ? 1 : kMaxCandidates;
   bool allowed = line_bit != kNoLine &&
                  (oracle_.empty() || std::binary_search(oracle_.begin(), oracle_.end(), line_bit));
-  if (!consumed && distance <= config.psync_dist && allowed && candidates_.size() < limit) {
-    candidates_.push_back({line_bit + int64_t(kFrameBits), start_rx, 0, config});
+  if (!consumed && distance <= lock_cfg_.psync_dist && allowed && candidates_.size() < limit) {
+    candidates_.push_back({line_bit + int64_t(kFrameBits), start_rx, 0, lock_cfg_});
   }
   state_ = candidates_.empty() ? State::kHunt : State::kPresync;
 }
@@ -253,6 +258,10 @@ void Predictor::sync_bit(uint64_t rx_bit, bool value) {
     ++counters_.psync_missed;
     raise(kPsyncMissed);
     if (missed_ >= std::max(1u, lock_cfg_.loss_count)) {
+      // the counts are taken again in this word, the mode and distance stay
+      // held while the rest of the word is searched
+      lock_cfg_.confirm_count = sync_cfg_.confirm_count;
+      lock_cfg_.loss_count = sync_cfg_.loss_count;
       raise(kFrameLost);
       frame_active_ = false;
       state_ = State::kHunt;
