@@ -81,10 +81,14 @@ endef
 
 .PHONY: all ci lint test test-all elab mutants versions clean FORCE
 
+.DEFAULT_GOAL := all
 all: ci
 
+include dv/formal/formal.mk
+
 # the summary counts results only; a failed harness build fails its tests
-ci: $(HARNESSES) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
+ci: $(HARNESSES) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS) \
+	$(FORMAL_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)
