@@ -929,7 +929,9 @@ is atomic against the APB crossing:
        or borrow results, with the carry or borrow across
        the second taken into the seconds (modulo 2^48)
 
-A write that sets both ``set`` and ``step`` applies the set only. ``rate`` can
+A write that sets both ``set`` and ``step`` applies the set only. A write that
+sets both ``arm`` and ``disarm`` clears ``done`` and ``missed``, takes
+``TOD_CAP_SFC`` and leaves the capture disarmed. ``rate`` can
 be combined with either. The staged registers can be written at any time and
 take effect only through these commands.
 
@@ -1309,7 +1311,8 @@ Unused bits read 0 and are ignored on write.
      - 4
      - ``stopped``
      - the line clock has stopped since this bit was last cleared; write 1
-       to clear
+       to clear; an APB reset clears it, and it is set again while the force
+       lasts
    * - ``SYNC_CTRL``
      - 0
      - ``compat``
