@@ -613,7 +613,10 @@ bits.
   the word taken at the first strobe of the new phase can be the one
   prepared for the old phase, ``tx_en`` is 0 at the next four strobes, and
   every burst whose window meets those strobes is abandoned, with ``tx_en``
-  0 for the rest of its window. Later bursts follow the new phase.
+  0 for the rest of its window. A burst that the block has already started
+  to prepare, which can be one whose u0 lies up to M edges after the first
+  strobe of the new phase, is abandoned too. Later bursts follow the new
+  phase.
 
 Upstream words are 4 bytes, so one upstream word is 32 upstream bits. Grant
 start times and lengths are counted in upstream words. The upstream frame
