@@ -166,6 +166,8 @@ module hbl_us_burst_builder #(
   logic [RECORDS-1:0] abandoned_q;
   logic [RECORDS-1:0] packet_done_q;
   logic [RECORDS-1:0] mismatch_q;
+  logic [  SLOTS-1:0] abandon;
+  ptr_t               abandon_base;
   logic               gen_done;
   ptr_t               gen_done_index;
   logic               gen_underrun;
@@ -198,6 +200,11 @@ module hbl_us_burst_builder #(
       if (packet_done) begin
         packet_done_q[record_of(packet_index)] <= 1'b1;
         mismatch_q[record_of(packet_index)]    <= packet_mismatch;
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        if (abandon[i]) begin
+          abandoned_q[record_of(abandon_base+ptr_t'(i))] <= 1'b1;
+        end
       end
       if (flush) begin
         ended_q <= issue_q;
@@ -346,7 +353,9 @@ module hbl_us_burst_builder #(
       .lane_word    (lane_word),
       .tx_data      (tx_data),
       .tx_en        (tx_en),
-      .window_taken (window_taken)
+      .window_taken (window_taken),
+      .abandon      (abandon),
+      .abandon_base (abandon_base)
   );
 
 `ifndef SYNTHESIS

@@ -28,7 +28,9 @@ module hbl_us_tx_output #(
     input  logic [                      1:0][         W-1:0] lane_word,
     output logic [                    W-1:0]                 tx_data,
     output logic [                    W-1:0]                 tx_en,
-    output logic                                             window_taken
+    output logic                                             window_taken,
+    output logic [                SLOTS-1:0]                 abandon,
+    output logic [             PTR_BITS-1:0]                 abandon_base
 );
 
   import hbl_pkg::*;
@@ -155,6 +157,12 @@ module hbl_us_tx_output #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic is_older(ptr_t a, ptr_t b);
+    ptr_t diff;
+    diff = a - b;
+    return diff[PTR_BITS-1];
+  endfunction
+
   always_comb begin
     time_t to_last;
     enable = '0;
@@ -167,6 +175,38 @@ module hbl_us_tx_output #(
     to_last = last_q[slot_of(head_q)] - word_time_q;
     ended   = valid_q[slot_of(head_q)] && $signed(to_last) < $signed(time_t'(W));
   end
+
+  // bursts lost to a change of phase, counted from the oldest held burst
+  ptr_t phase_base;
+  time_t blank_last;
+  logic [SLOTS-1:0] phase_cut;
+
+  assign phase_base = head_q - ptr_t'(pending_q);
+  assign blank_last = word_time_q + time_t'(BLANK_STROBES * W - 1);
+
+  // a burst whose window meets the blanked words is abandoned, and so is every
+  // burst already started, because its words were placed for the old phase
+  always_comb begin
+    ptr_t  index;
+    slot_t slot;
+    logic  issued;
+    logic  pushed;
+    logic  meets;
+    logic  started;
+    phase_cut = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      index = phase_base + ptr_t'(i);
+      slot = slot_of(index);
+      issued = is_older(index, issue_count);
+      pushed = is_older(index, head_q) || valid_q[slot];
+      meets = $signed(last_q[slot] - word_time_q) >= 0 && $signed(first_q[slot] - blank_last) <= 0;
+      started = is_older(index, started_count) && !is_older(index, head_q);
+      phase_cut[i] = phase_change && issued && ((pushed && meets) || started);
+    end
+  end
+
+  assign abandon      = flush ? '0 : phase_cut;
+  assign abandon_base = phase_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,12 +235,9 @@ module hbl_us_tx_output #(
             head_q                   <= head_q + 1'b1;
           end
         end
-        // a burst already started is not sent after a change of phase
-        if (phase_change) begin
-          for (int i = 0; i < SLOTS; i++) begin
-            if ($signed(started_count - (head_q + ptr_t'(i))) > 0) begin
-              cut_q[slot_of(head_q+ptr_t'(i))] <= 1'b1;
-            end
+        for (int i = 0; i < SLOTS; i++) begin
+          if (phase_cut[i]) begin
+            cut_q[slot_of(phase_base+ptr_t'(i))] <= 1'b1;
           end
         end
       end

@@ -208,6 +208,8 @@ module tb_us_burst_builder #(
   int      count_abandoned;
   int      count_mismatch;
   int      count_cut;
+  int      count_cut_lead;
+  int      waiting_full;
   int      pair_hits       [2] [];
   bit      duty_low;
   int      duty_percent;
@@ -595,11 +597,14 @@ module tb_us_burst_builder #(
           if (b.abandoned && word.e >= b.flush_edge + FLUSH_ZERO) begin
             continue;
           end
+          if (b.cut && word.e >= b.cut_edge) begin
+            continue;
+          end
           want_en[W-1-i] = 1'b1;
           if (t >= b.u0 && t <= b.u1) begin
             want_data[W-1-i] = b.bits[t-b.u0];
           end
-          if ((b.abandoned && word.e >= b.flush_edge) || (b.cut && word.e >= b.cut_edge)) begin
+          if (b.abandoned && word.e >= b.flush_edge) begin
             may_zero[W-1-i] = 1'b1;
           end
         end
@@ -676,10 +681,10 @@ module tb_us_burst_builder #(
     while (outcome_log.size() > 0 && outcome_count < bursts.size() &&
            bursts[outcome_count].finalized) begin
       b = bursts[outcome_count];
-      want = b.abandoned ? HBL_GRANT_ABANDONED : (b.underrun ? HBL_GRANT_UNDERRUN : HBL_GRANT_SENT);
-      // a burst cut by a change of strobe phase may count its payload either way
-      if (b.cut && outcome_log[0].status inside {HBL_GRANT_SENT, HBL_GRANT_UNDERRUN}) begin
-        want = outcome_log[0].status;
+      if (b.abandoned || b.cut) begin
+        want = HBL_GRANT_ABANDONED;
+      end else begin
+        want = b.underrun ? HBL_GRANT_UNDERRUN : HBL_GRANT_SENT;
       end
       if (outcome_log[0].status != want || outcome_log[0].length_mismatch != b.mismatch) begin
         $display("FAIL outcome of burst %0d: %s mismatch %0d, expected %s mismatch %0d", b.index,
@@ -791,6 +796,7 @@ module tb_us_burst_builder #(
     longint e;
     burst_c b;
     taken_t word;
+    int     waiting;
     begin
       e = edge_count;
       // taken transmit word
@@ -822,11 +828,14 @@ module tb_us_burst_builder #(
       last_en     = tx_en;
 
       // burst_ready
-      if (!flush && bursts.size() - outcome_count - outcome_log.size() < RECORDS - 2 &&
-          (phase_edge < 0 || e < phase_edge - 8 || e > phase_edge + 64) &&
-          burst_ready !== expect_ready(
+      waiting     = bursts.size() - outcome_count - outcome_log.size() - int'(outcome_valid);
+      if (waiting >= RECORDS) begin
+        waiting_full++;
+      end
+      if (!flush && (phase_edge < 0 || e < phase_edge - 4 || e > phase_edge + 4) &&
+          burst_ready !== (expect_ready(
               e
-          )) begin
+          ) && waiting < RECORDS)) begin
         $display("FAIL burst_ready %0b at edge %0d, expected %0b", burst_ready, e, !burst_ready);
         errors++;
       end
@@ -919,9 +928,13 @@ module tb_us_burst_builder #(
     end
   endfunction
 
-  // a new strobe phase; bursts already started are cut from the first strobe on
+  // A new strobe phase. The four strobes after the first one of the new phase
+  // take words with tx_en 0, and every burst whose window meets them is
+  // abandoned with tx_en 0 for the rest of its window.
   task automatic change_phase();
     longint change;
+    longint blank_first;
+    longint blank_last;
     phase      = (phase + $urandom_range(1, 3)) % 4;
     phase_edge = edge_count + 1;
     while (!strobe_at(
@@ -929,14 +942,19 @@ module tb_us_burst_builder #(
     )) begin
       phase_edge++;
     end
-    change = tau(phase_edge);
+    change      = tau(phase_edge);
+    blank_first = change + W;
+    blank_last  = change + 5 * W - 1;
     foreach (bursts[j]) begin
       if (!bursts[j].abandoned && bursts[j].last + W >= change) begin
         bursts[j].last_taken = take_edge(bursts[j].last);
-        if (bursts[j].u0 < change + 64 * W) begin
+        if (bursts[j].first <= blank_last && bursts[j].last >= blank_first) begin
           count_cut++;
+          if (bursts[j].u0 > blank_last) begin
+            count_cut_lead++;
+          end
           bursts[j].cut      = 1'b1;
-          bursts[j].cut_edge = phase_edge;
+          bursts[j].cut_edge = phase_edge + 4;
         end
       end
     end
@@ -954,6 +972,7 @@ module tb_us_burst_builder #(
   initial begin
     spec_c s;
     int    seed_value;
+    int    target;
     if ($value$plusargs("seed=%d", seed_value)) begin
       void'($urandom(seed_value));
     end
@@ -962,6 +981,9 @@ module tb_us_burst_builder #(
       pair_hits[k] = new[W];
     end
     errors          = 0;
+    count_cut       = 0;
+    count_cut_lead  = 0;
+    waiting_full    = 0;
     edge_count      = 0;
     phase           = $urandom_range(3);
     phase_edge      = -1;
@@ -1097,9 +1119,31 @@ module tb_us_burst_builder #(
     duty_low     = 1'b0;
     duty_percent = 60;
     random_traffic(20, 200);
+
+    // 32 outcomes held back by a stopped source
+    $display("outcomes waiting for their packets");
+    duty_low     = 1'b1;
+    duty_percent = 0;
+    for (int i = 0; i < RECORDS; i++) begin
+      s              = random_spec(1);
+      s.length       = $urandom_range(1, 8);
+      s.packet_words = s.length;
+      s.gap          = 0;
+      s.adjacent     = 1'b1;
+      s.issue_extra  = 0;
+      plan_burst(s);
+    end
+    while (plan.size() > 0 || pending != null ||
+           bursts[bursts.size()-1].last_taken + 200 > edge_count) begin
+      wait_edges(1);
+    end
+    duty_low     = 1'b0;
+    duty_percent = 60;
+    run_until_drained(64'd2_000_000);
     compliant_phase = 1'b1;
 
-    // change of strobe phase while idle, then while a burst is sent
+    // change of strobe phase while idle, while a burst is sent, and in the
+    // lead and the lag of a window
     if (R > 1) begin
       $display("strobe phase change");
       for (int k = 0; k < 4; k++) begin
@@ -1126,6 +1170,34 @@ module tb_us_burst_builder #(
           run_until_drained(64'd2_000_000);
         end
       end
+      for (int k = 0; k < 4; k++) begin
+        target         = bursts.size();
+        s              = random_spec(100);
+        s.length       = $urandom_range(20, 100);
+        s.packet_words = s.length;
+        s.lead         = (k % 2 == 0) ? 4000 : $urandom_range(0, 100);
+        s.lag          = (k % 2 == 0) ? $urandom_range(0, 100) : 4000;
+        s.adjacent     = 1'b0;
+        s.gap          = 20000;
+        plan_burst(s);
+        s          = random_spec(100);
+        s.adjacent = 1'b0;
+        s.gap      = 20000;
+        plan_burst(s);
+        while (bursts.size() <= target || !((k % 2 == 0) ? (bursts[target].first + 2 * W < tau(
+            edge_count
+        ) && tau(
+            edge_count
+        ) + 40 * W < bursts[target].u0) : (bursts[target].u1 + 2 * W < tau(
+            edge_count
+        ) && tau(
+            edge_count
+        ) + 8 * W < bursts[target].last))) begin
+          wait_edges(1);
+        end
+        change_phase();
+        run_until_drained(64'd2_000_000);
+      end
     end
 
     wait_edges(500);
@@ -1149,8 +1221,12 @@ module tb_us_burst_builder #(
         end
       end
     end
-    if (R > 1 && count_cut == 0) begin
-      $display("FAIL no burst was in flight at a change of strobe phase");
+    if (R > 1 && (count_cut == 0 || count_cut_lead == 0)) begin
+      $display("FAIL no burst was in flight at a change of strobe phase, or none in its lead");
+      errors++;
+    end
+    if (waiting_full == 0) begin
+      $display("FAIL 32 bursts never waited for their outcome");
       errors++;
     end
     if (count_underrun == 0 || count_abandoned == 0 || count_mismatch == 0) begin
