@@ -25,6 +25,7 @@ if [[ ${1:-} == --summary ]]; then
   out=$2
   shift 2
   killed=0
+  equivalent=0
   survived=0
   waived=0
   other=0
@@ -38,6 +39,7 @@ if [[ ${1:-} == --summary ]]; then
     cat "$result"
     case $(cut -d' ' -f1 "$result") in
       killed) killed=$((killed + 1)) ;;
+      equivalent) equivalent=$((equivalent + 1)) ;;
       survived)
         if [[ -f $waivers ]] &&
           awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
@@ -49,7 +51,7 @@ if [[ ${1:-} == --summary ]]; then
       *) other=$((other + 1)) ;;
     esac
   done
-  echo "$killed killed, $((survived + waived)) survived ($waived waived), $other not run"
+  echo "$killed killed, $equivalent proved equivalent, $((survived + waived)) survived ($waived waived), $other not run"
   [[ $survived -eq 0 && $other -eq 0 && $waived -le $waiver_limit ]]
   exit
 fi
@@ -151,6 +153,20 @@ log=$root/run/$test.verilator.log
 verdict=$(cut -d' ' -f1 "$run_result")
 reason=$(cut -d' ' -f3- "$run_result" | sed -e 's/, see .*//' -e 's/^(//' -e 's/)$//')
 where="$test, $file:$applied, $elapsed"
+
+# a survivor with an equivalence proof of its own is proved against the design
+proof=$repo/dv/mutants/equivalent/$id.eqy
+if [[ $verdict == PASS && -f $proof ]]; then
+  rm -rf "$root/eqy"
+  mkdir -p "$root/eqy"
+  sed -e "s#GOLD/#$repo/rtl/#g" -e "s#GATE/#$tree/rtl/#g" \
+    -e "s#WRAP/#$repo/dv/mutants/equivalent/#g" "$proof" > "$root/eqy/$id.eqy"
+  if (cd "$root/eqy" && timeout 900 eqy -f "$id.eqy" > eqy.log 2>&1) &&
+    [[ -f $root/eqy/$id/PASS ]]; then
+    record equivalent "($where, proved by $proof)"
+  fi
+  record survived "($where, equivalence not proved, see $root/eqy)"
+fi
 
 if [[ $verdict == PASS ]]; then
   record survived "($where)"

@@ -1,0 +1,13 @@
+# the mutated half-word fold sums the same products in reverse order
+[gold]
+read_slang -DSYNTHESIS GOLD/hbl_pkg.sv GOLD/hbl_gf_pkg.sv GOLD/hbl_rs_encoder.sv WRAP/eq_rs_encoder_w64.sv --top eq_rs_encoder_w64
+prep -top eq_rs_encoder_w64
+
+[gate]
+read_slang -DSYNTHESIS GATE/hbl_pkg.sv GATE/hbl_gf_pkg.sv GATE/hbl_rs_encoder.sv WRAP/eq_rs_encoder_w64.sv --top eq_rs_encoder_w64
+prep -top eq_rs_encoder_w64
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
