@@ -494,11 +494,12 @@ package hbl_pkg;
     logic sd_clear;
   } hbl_stats_event_t;
 
-  // edges from the one that samples the receive word holding a PSync's first
-  // bit to the frame synchronizer's sof for it: the aligner's line history up
-  // to the oldest word of the compare window, its chunk and match registers,
-  // one register per pick, and the synchronizer's decision and output
-  // registers
+  // A PSync whose first bit is in the receive word sampled at edge e gives a
+  // mark from the flop loaded at edge e + psync_mark_latency(), which a flop
+  // fed by the mark first sees at the edge after. The count covers the
+  // aligner's line history up to the oldest word of the compare window, its
+  // chunk and match registers, one register per pick, and the synchronizer's
+  // decision and output registers.
   function automatic int unsigned psync_mark_latency(hbl_cfg_t cfg);
     int unsigned window_words;
     window_words = (2 * cfg.width + PATTERN_BITS - 2) / cfg.width;
