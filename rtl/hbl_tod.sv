@@ -25,9 +25,9 @@ module hbl_tod #(
   localparam int unsigned OFFSET_BITS = offset_bits(Cfg);
   localparam int unsigned PRODUCT_BITS = TOD_INCR_BITS + OFFSET_BITS;
 
-  // the arrival is taken from the time one edge after the mark, so the
-  // increment is counted back over the mark latency and that edge
-  localparam int unsigned BACK_EDGES = MARK_LATENCY + 1;
+  // The mark_valid_q flop first sees the mark at edge e + MARK_LATENCY + 1
+  // and arrival stage 3 samples the time two edges later, at t(e + BACK_EDGES).
+  localparam int unsigned BACK_EDGES = MARK_LATENCY + 3;
   localparam int unsigned BACK_BITS = $clog2(BACK_EDGES + 1);
   localparam int unsigned BACK_INCR_BITS = TOD_INCR_BITS + BACK_BITS;
   localparam int unsigned DELTA_BITS = BACK_INCR_BITS + 1;

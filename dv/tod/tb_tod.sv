@@ -204,12 +204,14 @@ module tb_tod #(
   longint psync_edge[4];
   int psync_offset[4];
 
+  // The rings hold the time after each edge, so t(e) and the increment
+  // added at edge e are found at e - 1.
   function automatic hbl_tod_time_t arrival(logic [FRAME_TAG_BITS-1:0] tag);
-    longint psync_at;
+    longint previous_edge;
     wide_t  value;
-    psync_at = psync_edge[tag];
-    value = time_ring[slot(psync_at)];
-    value += (wide_t'(psync_offset[tag]) * wide_t'(incr_ring[slot(psync_at)])) >> OFFSET_BITS;
+    previous_edge = psync_edge[tag] - 1;
+    value = time_ring[slot(previous_edge)];
+    value += (wide_t'(psync_offset[tag]) * wide_t'(incr_ring[slot(previous_edge)])) >> OFFSET_BITS;
     return from_wide(value % TIME_SPAN);
   endfunction
 
@@ -352,13 +354,14 @@ module tb_tod #(
     return value == 0 ? 1 : value;
   endfunction
 
-  // The PSync's first bit is sampled at the first edge after lead edges, its
-  // mark follows MARK_LATENCY edges later and the frame result gap edges
-  // after the mark.
+  // The PSync's first bit is sampled at edge e, lead edges from now. Its mark
+  // comes from a flop loaded at e + MARK_LATENCY, so it is sampled at the edge
+  // after, and the frame result is sampled gap edges after the mark.
   logic [FRAME_TAG_BITS-1:0] next_tag;
 
   task automatic frame(sfc_t sfc, logic sfc_ok, int offset, int gap, int lead);
     longint psync_at;
+    longint mark_at;
     longint info_at;
     logic [FRAME_TAG_BITS-1:0] tag;
     hbl_psync_mark_t mark;
@@ -366,13 +369,14 @@ module tb_tod #(
     tag = next_tag;
     next_tag = next_tag + 1'b1;
     psync_at = edge_count + longint'(lead);
-    info_at = psync_at + longint'(MARK_LATENCY) + longint'(gap);
+    mark_at = psync_at + longint'(MARK_LATENCY) + 1;
+    info_at = mark_at + longint'(gap);
     psync_edge[tag] = psync_at;
     psync_offset[tag] = offset;
     mark.valid = 1'b1;
     mark.frame_tag = tag;
     mark.bit_offset = MAX_OFFSET_BITS'(offset);
-    mark_plan[psync_at+longint'(MARK_LATENCY)] = mark;
+    mark_plan[mark_at] = mark;
     info.valid = 1'b1;
     info.frame_tag = tag;
     info.sfc = sfc;
@@ -388,7 +392,7 @@ module tb_tod #(
   task automatic random_frame(sfc_t sfc, logic sfc_ok);
     int gap;
     int offset;
-    gap = int'($urandom_range(CAPTURE_WINDOW - MARK_LATENCY, 1));
+    gap = int'($urandom_range(CAPTURE_WINDOW - MARK_LATENCY - 1, 1));
     case ($urandom_range(
         3, 0
     ))
