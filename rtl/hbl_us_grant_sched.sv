@@ -1,0 +1,702 @@
+module hbl_us_grant_sched #(
+    parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64,
+    parameter type grant_req_t = hbl_pkg::hbl_grant_req_t,
+    parameter type grant_rsp_t = hbl_pkg::hbl_grant_rsp_t
+) (
+    input logic clk,
+    // rst_n also disables the checks at the end of the module
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input hbl_pkg::hbl_us_ctrl_t ctrl,
+    // only the sync state and the repeat counts are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hbl_pkg::hbl_sync_status_t sync_status,
+    input hbl_pkg::hbl_us_profile_t [1:0][hbl_pkg::MAX_PROFILES-1:0] profiles,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [hbl_pkg::US_TIME_BITS-1:0] now,
+    input logic [hbl_pkg::US_TIME_BITS+1:0] line_now,
+    input hbl_pkg::hbl_psync_mark_t psync_mark,
+    input hbl_pkg::hbl_frame_info_t frame_info,
+    input logic grant_req_valid,
+    output logic grant_req_ready,
+    input grant_req_t grant_req,
+    output logic grant_rsp_valid,
+    output grant_rsp_t grant_rsp,
+    input logic active_bank,
+    output logic [1:0] bank_in_use,
+    output logic burst_valid,
+    input logic burst_ready,
+    output hbl_pkg::hbl_us_burst_t burst,
+    output logic flush,
+    input logic outcome_valid,
+    input hbl_pkg::hbl_us_outcome_t outcome,
+    input logic snapshot,
+    output hbl_pkg::hbl_us_counters_t counters,
+    output hbl_pkg::hbl_us_status_t status,
+    output hbl_pkg::hbl_us_event_t events
+);
+
+  import hbl_pkg::*;
+
+  localparam int unsigned W = Cfg.width;
+  localparam int unsigned STEP = W / us_bit_ratio(Cfg);
+  localparam int unsigned FRAME_WORDS = us_frame_words(Cfg);
+  localparam int unsigned ENTRIES = Cfg.max_eqd_frames + 2;
+  localparam int unsigned AGE_BITS = $clog2(ENTRIES + 1);
+  localparam int unsigned DEPTH = grant_queue_depth(Cfg);
+  localparam int unsigned ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
+  localparam int unsigned RING_NEED = 2 * ((Cfg.max_grants > BUILDER_BURSTS) ?
+      Cfg.max_grants : BUILDER_BURSTS);
+  localparam int unsigned RING = 2 ** $clog2(RING_NEED);
+  localparam int unsigned SEQ_BITS = $clog2(DEPTH + RING) + 1;
+  localparam int unsigned MATURE_DELAY = CHECK_LATENCY - 2;
+  localparam int unsigned SPACING_BITS = MIN_SPACING_WORDS * W;
+
+  // ceil(L / 58) = ((L + 57) * 18079) >> 20, exact for every L up to 65,535
+  localparam int unsigned CW_WORDS = 58;
+  localparam int unsigned CW_MULTIPLIER = 18_079;
+  localparam int unsigned CW_SHIFT = 20;
+  localparam int unsigned PRODUCT_BITS = 32;
+  localparam int unsigned CODEWORD_BITS = 11;
+
+  typedef logic [US_TIME_BITS-1:0] time_t;
+  typedef logic [ADDR_BITS-1:0] addr_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [SEQ_BITS-1:0] seq_t;
+  typedef logic [AGE_BITS-1:0] age_t;
+
+  typedef struct packed {
+    seq_t       seq;
+    grant_req_t grant;
+  } entry_t;
+
+  typedef struct packed {
+    logic hit;
+    age_t age;
+  } match_t;
+
+  typedef struct packed {
+    entry_t                  entry;
+    match_t                  match;
+    logic                    bad_static;
+    time_t                   offset;
+    logic [PRODUCT_BITS-1:0] product;
+  } shape_t;
+
+  typedef struct packed {
+    entry_t entry;
+    match_t match;
+    logic   bad_static;
+    time_t  offset;
+    time_t  tail;
+  } cand_t;
+
+  localparam int unsigned ENTRY_BITS = $bits(entry_t);
+
+  // sampled settings
+
+  // the checks take the registers as they stood three edges before the check
+  // edge, so that each compare of the last stage is one add after a register
+
+  logic  [LASER_BITS-1:0] lead_q;
+  logic  [LASER_BITS-1:0] lag_q;
+  logic  [           3:0] profile_count_q;
+  logic  [LASER_BITS-1:0] lead_late_q;
+  logic  [LASER_BITS-1:0] lag_late_q;
+  logic  [           3:0] profile_count_late_q;
+  logic                   bank_q;
+  logic                   bank_late_q;
+  logic                   enable_q;
+  logic                   in_sync_q;
+  time_t                  key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_q               <= '0;
+      lag_q                <= '0;
+      profile_count_q      <= '0;
+      lead_late_q          <= '0;
+      lag_late_q           <= '0;
+      profile_count_late_q <= '0;
+      bank_q               <= 1'b0;
+      bank_late_q          <= 1'b0;
+      enable_q             <= 1'b0;
+      in_sync_q            <= 1'b0;
+      key_q                <= '0;
+    end else begin
+      lead_q <= ctrl.lead;
+      lag_q <= ctrl.lag;
+      profile_count_q <= ctrl.profile_count;
+      lead_late_q <= lead_q;
+      lag_late_q <= lag_q;
+      profile_count_late_q <= profile_count_q;
+      bank_q <= active_bank;
+      bank_late_q <= bank_q;
+      enable_q <= ctrl.enable;
+      in_sync_q <= sync_status.state == HBL_SYNC_SYNC;
+      key_q <= now + time_t'(3 * STEP) + time_t'(ctrl.lead) + time_t'(ctrl.issue_lead);
+    end
+  end
+
+  logic lost_sync;
+  logic flush_start;
+
+  assign lost_sync   = in_sync_q && sync_status.state != HBL_SYNC_SYNC;
+  assign flush_start = lost_sync || (enable_q && !ctrl.enable);
+
+  // frame timing
+
+  logic  [     ENTRIES-1:0]                   table_valid;
+  logic  [     ENTRIES-1:0][SFC_LOW_BITS-1:0] table_sfc_low;
+  time_t [     ENTRIES-1:0]                   table_start;
+  time_t [     ENTRIES-1:0]                   table_start_next;
+  logic                                       table_insert;
+  logic  [SFC_LOW_BITS-1:0]                   table_insert_sfc_low;
+
+  hbl_us_frame_table #(
+      .Cfg(Cfg)
+  ) u_frame_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl          (ctrl),
+      .frame_info    (frame_info),
+      .line_now      (line_now),
+      .psync_mark    (psync_mark),
+      .clear         (lost_sync),
+      .valid         (table_valid),
+      .sfc_low       (table_sfc_low),
+      .start         (table_start),
+      .insert        (table_insert),
+      .insert_sfc_low(table_insert_sfc_low),
+      .start_next    (table_start_next)
+  );
+
+  // per entry, the start less the issue deadline and less the lead
+  time_t [ENTRIES-1:0] late_base_q;
+  time_t [ENTRIES-1:0] lead_edge_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      late_base_q[i] <= table_start_next[i] - key_q;
+      lead_edge_q[i] <= table_start_next[i] - time_t'(lead_q);
+    end
+  end
+
+  // a held lookup follows every table change, so it stays exact however
+  // long the grant waits
+  function automatic match_t follow(match_t match, logic [SFC_LOW_BITS-1:0] sfc_low);
+    match_t result;
+    result = match;
+    if (lost_sync) begin
+      result.hit = 1'b0;
+    end else if (table_insert) begin
+      if (sfc_low == table_insert_sfc_low) begin
+        result.hit = 1'b1;
+        result.age = '0;
+      end else if (match.age < age_t'(ENTRIES)) begin
+        result.age = match.age + 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic match_t lookup(logic [SFC_LOW_BITS-1:0] sfc_low);
+    match_t result;
+    result = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (table_valid[i] && table_sfc_low[i] == sfc_low) begin
+        result.hit = 1'b1;
+        result.age = age_t'(i);
+      end
+    end
+    return follow(result, sfc_low);
+  endfunction
+
+  // grant queue
+
+  logic   accept;
+  logic   ram_read;
+  entry_t ram_wr_data;
+  entry_t ram_rd_data;
+  addr_t  wr_addr_q;
+  addr_t  rd_addr_q;
+  count_t ram_count_q;
+  count_t count_q;
+  count_t count_next;
+  seq_t   accept_seq_q;
+  logic   ready_q;
+  logic   flushing_q;
+  logic   verdict_out;
+
+  function automatic addr_t addr_step(addr_t addr);
+    return (addr == addr_t'(DEPTH - 1)) ? '0 : addr + 1'b1;
+  endfunction
+
+  assign grant_req_ready = ready_q && ctrl.enable;
+  assign accept          = grant_req_valid && grant_req_ready;
+  assign ram_wr_data     = '{seq: accept_seq_q, grant: grant_req};
+
+  hbl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_BITS)
+  ) u_queue (
+      .clk    (clk),
+      .wr_en  (accept),
+      .wr_addr(wr_addr_q),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_read),
+      .rd_addr(rd_addr_q),
+      .rd_data(ram_rd_data)
+  );
+
+  assign count_next = count_q + count_t'(accept) - count_t'(verdict_out);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_addr_q    <= '0;
+      rd_addr_q    <= '0;
+      ram_count_q  <= '0;
+      count_q      <= '0;
+      accept_seq_q <= '0;
+      ready_q      <= 1'b0;
+      flushing_q   <= 1'b0;
+    end else begin
+      if (accept) begin
+        wr_addr_q    <= addr_step(wr_addr_q);
+        accept_seq_q <= accept_seq_q + 1'b1;
+      end
+      if (ram_read) begin
+        rd_addr_q <= addr_step(rd_addr_q);
+      end
+      ram_count_q <= ram_count_q + count_t'(accept) - count_t'(ram_read);
+      count_q     <= count_next;
+      if (flush_start) begin
+        flushing_q <= 1'b1;
+      end else if (count_next == '0) begin
+        flushing_q <= 1'b0;
+      end
+      ready_q <= !flush_start && !(flushing_q && count_next != '0) && count_next < count_t'(DEPTH);
+    end
+  end
+
+  // acceptance delay
+
+  // grants leave in order, so a credit per acceptance, given CHECK_LATENCY
+  // edges on, tells whether the oldest unchecked grant may be checked
+  logic   [MATURE_DELAY-1:0] accept_delay_q;
+  count_t                    credits_q;
+  logic                      norm_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_delay_q <= '0;
+      credits_q      <= '0;
+    end else if (flush_start || flushing_q) begin
+      accept_delay_q <= '0;
+      credits_q      <= '0;
+    end else begin
+      accept_delay_q <= {accept_delay_q[MATURE_DELAY-2:0], accept};
+      credits_q <= credits_q + count_t'(accept_delay_q[MATURE_DELAY-1]) - count_t'(norm_take);
+    end
+  end
+
+  // head pipeline: queue output, shape, candidate
+
+  logic   s0_valid_q;
+  logic   s1_valid_q;
+  logic   s2_valid_q;
+  shape_t s1_q;
+  cand_t  s2_q;
+  logic   s0_move;
+  logic   s1_move;
+  logic   decide;
+
+  assign s1_move  = s1_valid_q && (!s2_valid_q || decide);
+  assign s0_move  = s0_valid_q && (!s1_valid_q || s1_move);
+  assign ram_read = ram_count_q != '0 && (!s0_valid_q || s0_move);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      if (ram_read || s0_move) begin
+        s0_valid_q <= ram_read;
+      end
+      if (s0_move || s1_move) begin
+        s1_valid_q <= s0_move;
+      end
+      if (s1_move || decide) begin
+        s2_valid_q <= s1_move;
+      end
+    end
+  end
+
+  shape_t                     shape;
+  logic   [CODEWORD_BITS-1:0] codewords;
+  time_t                      body;
+
+  always_comb begin
+    shape.entry = ram_rd_data;
+    shape.match = lookup(ram_rd_data.grant.sfc_low);
+    shape.bad_static = ram_rd_data.grant.start >= GRANT_WORD_BITS'(FRAME_WORDS) ||
+        ram_rd_data.grant.length == '0 || ram_rd_data.grant.length > GRANT_WORD_BITS'(FRAME_WORDS);
+    shape.offset = time_t'(ram_rd_data.grant.start) << 5;
+    shape.product = PRODUCT_BITS'(ram_rd_data.grant.length) * PRODUCT_BITS'(CW_MULTIPLIER) +
+        PRODUCT_BITS'((CW_WORDS - 1) * CW_MULTIPLIER);
+
+    codewords = CODEWORD_BITS'(s1_q.product >> CW_SHIFT);
+    if (s1_q.entry.grant.fec_on) begin
+      body = time_t'(s1_q.entry.grant.length) + (time_t'(codewords) << 2);
+    end else begin
+      body = time_t'(s1_q.entry.grant.length);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_move) begin
+      s1_q <= shape;
+    end else begin
+      s1_q.match <= follow(s1_q.match, s1_q.entry.grant.sfc_low);
+    end
+
+    if (s1_move) begin
+      s2_q.entry      <= s1_q.entry;
+      s2_q.match      <= follow(s1_q.match, s1_q.entry.grant.sfc_low);
+      s2_q.bad_static <= s1_q.bad_static;
+      s2_q.offset     <= s1_q.offset;
+      s2_q.tail       <= s1_q.offset + (body << 5) + time_t'(63);
+    end else begin
+      s2_q.match <= follow(s2_q.match, s2_q.entry.grant.sfc_low);
+    end
+  end
+
+  // preamble and lag of the candidate, from the bank in force
+
+  logic  [PROFILE_BITS-1:0] next_profile;
+  logic  [ REPEAT_BITS-1:0] repeats;
+  time_t                    extra_q;
+
+  assign next_profile = s1_move ? s1_q.entry.grant.profile : s2_q.entry.grant.profile;
+  assign repeats      = profiles[bank_q][next_profile].repeats;
+
+  always_ff @(posedge clk) begin
+    extra_q <= (time_t'(repeats) << 6) + time_t'(lag_q);
+  end
+
+  // checks
+
+  logic              waiting_q;
+  logic              burst_valid_q;
+  hbl_us_burst_t     burst_q;
+  seq_t              wait_seq_q;
+  time_t             wait_slack_q;
+  logic              prev_valid_q;
+  time_t             prev_end_q;
+  time_t             prev_space_q;
+  logic              issue_fire;
+  time_t             entry_start;
+  time_t             entry_late;
+  time_t             entry_edge;
+  logic              present;
+  time_t             slack;
+  time_t             gap;
+  time_t             spacing;
+  time_t             first_bit;
+  hbl_grant_status_e verdict;
+  logic              flush_take;
+  logic              flush_wait;
+  logic              ring_room;
+
+  assign issue_fire = burst_valid_q && burst_ready;
+  assign norm_take  = !flushing_q && !flush_start && s2_valid_q && credits_q != '0 &&
+      (!waiting_q || issue_fire);
+  assign flush_take = flushing_q && !waiting_q && s2_valid_q;
+  assign flush_wait = flushing_q && waiting_q;
+  assign decide = norm_take || flush_take;
+
+  always_comb begin
+    present = s2_q.match.hit && s2_q.match.age < age_t'(ENTRIES);
+    entry_start = '0;
+    entry_late = '0;
+    entry_edge = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (s2_q.match.age == age_t'(i)) begin
+        entry_start = table_start[i];
+        entry_late  = late_base_q[i];
+        entry_edge  = lead_edge_q[i];
+      end
+    end
+
+    first_bit = entry_start + s2_q.offset;
+    slack = entry_late + s2_q.offset;
+    gap = entry_edge + s2_q.offset - prev_end_q;
+    spacing = first_bit - prev_space_q;
+
+    if (!present || s2_q.bad_static) begin
+      verdict = HBL_GRANT_BAD_FRAME;
+    end else if (4'(s2_q.entry.grant.profile) >= profile_count_late_q) begin
+      verdict = HBL_GRANT_BAD_PROFILE;
+    end else if (slack[US_TIME_BITS-1]) begin
+      verdict = HBL_GRANT_LATE;
+    end else if (prev_valid_q && (gap[US_TIME_BITS-1] || gap == '0 ||
+                                   spacing[US_TIME_BITS-1])) begin
+      verdict = HBL_GRANT_OVERLAP;
+    end else begin
+      verdict = HBL_GRANT_ISSUED;
+    end
+  end
+
+  // passed grant waiting for its issue time
+
+  logic passed;
+
+  assign passed = norm_take && verdict == HBL_GRANT_ISSUED;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q     <= 1'b0;
+      burst_valid_q <= 1'b0;
+      prev_valid_q  <= 1'b0;
+    end else begin
+      if (passed) begin
+        waiting_q     <= 1'b1;
+        burst_valid_q <= ring_room && (slack[US_TIME_BITS-1] || slack == '0);
+      end else if (issue_fire || flush_wait) begin
+        waiting_q     <= 1'b0;
+        burst_valid_q <= 1'b0;
+      end else if (flush_start || flushing_q) begin
+        burst_valid_q <= 1'b0;
+      end else if (waiting_q) begin
+        burst_valid_q <= burst_valid_q ||
+            (ring_room && (wait_slack_q[US_TIME_BITS-1] || wait_slack_q == '0));
+      end
+
+      if (flush_start) begin
+        prev_valid_q <= 1'b0;
+      end else if (passed) begin
+        prev_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (passed) begin
+      burst_q.tag     <= s2_q.entry.grant.tag;
+      burst_q.start   <= first_bit;
+      burst_q.length  <= s2_q.entry.grant.length;
+      burst_q.profile <= s2_q.entry.grant.profile;
+      burst_q.bank    <= bank_late_q;
+      burst_q.fec_on  <= s2_q.entry.grant.fec_on;
+      burst_q.seed    <= s2_q.entry.grant.seed;
+      burst_q.lead    <= lead_late_q;
+      burst_q.lag     <= lag_late_q;
+      wait_seq_q      <= s2_q.entry.seq;
+      wait_slack_q    <= slack - time_t'(STEP);
+      prev_end_q      <= entry_start + s2_q.tail + extra_q;
+      prev_space_q    <= first_bit + time_t'(SPACING_BITS);
+    end else if (!wait_slack_q[US_TIME_BITS-1] && wait_slack_q != '0) begin
+      wait_slack_q <= wait_slack_q - time_t'(STEP);
+    end
+  end
+
+  assign burst_valid = burst_valid_q;
+  assign burst       = burst_q;
+
+  // rejections and flushed grants, registered for their verdict edge
+
+  logic                                   reject_valid_q;
+  hbl_grant_status_e                      reject_status_q;
+  logic              [GRANT_TAG_BITS-1:0] reject_tag_q;
+  seq_t                                   reject_seq_q;
+  logic                                   flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_valid_q <= 1'b0;
+      flush_q        <= 1'b0;
+    end else begin
+      reject_valid_q <= (norm_take && !passed) || flush_take || flush_wait;
+      flush_q        <= flush_start && !flushing_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_wait) begin
+      reject_status_q <= HBL_GRANT_FLUSHED;
+      reject_tag_q    <= burst_q.tag;
+      reject_seq_q    <= wait_seq_q;
+    end else if (flush_take) begin
+      reject_status_q <= HBL_GRANT_FLUSHED;
+      reject_tag_q    <= s2_q.entry.grant.tag;
+      reject_seq_q    <= s2_q.entry.seq;
+    end else if (norm_take) begin
+      reject_status_q <= verdict;
+      reject_tag_q    <= s2_q.entry.grant.tag;
+      reject_seq_q    <= s2_q.entry.seq;
+    end
+  end
+
+  assign flush       = flush_q;
+  assign verdict_out = reject_valid_q || issue_fire;
+
+  // responses, counters and events
+
+  logic [1:0] issued_banks;
+
+  hbl_us_responses #(
+      .grant_rsp_t(grant_rsp_t),
+      .Ring       (RING),
+      .SeqBits    (SEQ_BITS)
+  ) u_responses (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reject_valid   (reject_valid_q),
+      .reject_tag     (reject_tag_q),
+      .reject_status  (reject_status_q),
+      .issue          (issue_fire),
+      .issue_tag      (burst_q.tag),
+      .issue_bank     (burst_q.bank),
+      .issue_seq      (wait_seq_q),
+      .outcome_valid  (outcome_valid),
+      .outcome        (outcome),
+      .snapshot       (snapshot),
+      .room           (ring_room),
+      .grant_rsp_valid(grant_rsp_valid),
+      .grant_rsp      (grant_rsp),
+      .issued_banks   (issued_banks),
+      .counters       (counters),
+      .events         (events)
+  );
+
+  always_comb begin
+    bank_in_use = issued_banks;
+    if (waiting_q) begin
+      bank_in_use[burst_q.bank] = 1'b1;
+    end
+  end
+
+  assign status = '{queued: 16'(count_q), active_bank: 1'b0, bank_pending: 1'b0};
+
+`ifdef FORMAL
+  `define HBL_US_SCHED_CHECKS
+`elsif SYNTHESIS
+`else
+  `define HBL_US_SCHED_CHECKS
+`endif
+
+`ifdef HBL_US_SCHED_CHECKS
+  // shadow state of the checks
+
+  logic          hold_q;
+  grant_req_t    hold_req_q;
+  logic          burst_hold_q;
+  hbl_us_burst_t burst_prev_q;
+  logic          rejected_q;
+  seq_t          take_seq_q;
+  seq_t          verdict_seq_q;
+  time_t         issue_time_q;
+  seq_t          verdict_seq;
+  time_t         issue_margin;
+
+  assign verdict_seq  = reject_valid_q ? reject_seq_q : wait_seq_q;
+  assign issue_margin = now - issue_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q        <= 1'b0;
+      burst_hold_q  <= 1'b0;
+      rejected_q    <= 1'b0;
+      take_seq_q    <= '0;
+      verdict_seq_q <= '0;
+    end else begin
+      hold_q       <= grant_req_valid && !grant_req_ready;
+      burst_hold_q <= burst_valid && !burst_ready && !flush_start && !flushing_q;
+      rejected_q   <= decide && !passed;
+      if (s0_move) begin
+        take_seq_q <= take_seq_q + 1'b1;
+      end
+      if (verdict_out) begin
+        verdict_seq_q <= verdict_seq_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold_req_q   <= grant_req;
+    burst_prev_q <= burst;
+    if (passed) begin
+      issue_time_q <= slack + now + time_t'(STEP);
+    end
+  end
+
+  // one expression each, so that the formal tools can take them
+
+  ap_req_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      !hold_q || (grant_req_valid && grant_req == hold_req_q));
+
+  ap_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !accept || ram_count_q < count_t'(DEPTH))
+  else $error("grant queue overflow");
+
+  ap_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_read || ram_count_q != '0)
+  else $error("grant queue underflow");
+
+  ap_queued_covers_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q >= ram_count_q)
+  else $error("queued count below the queue fill");
+
+  ap_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !s0_move || ram_rd_data.seq == take_seq_q)
+  else $error("grant left the queue out of order");
+
+  ap_verdict_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !verdict_out || verdict_seq == verdict_seq_q)
+  else $error("verdict out of grant order");
+
+  ap_issue_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_fire || !issue_margin[US_TIME_BITS-1])
+  else $error("burst issued before its issue time");
+
+  ap_burst_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !burst_hold_q || (burst_valid && burst == burst_prev_q))
+  else $error("burst dropped before its handshake");
+
+  ap_reject_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) !rejected_q || reject_valid_q)
+  else $error("rejected grant without a verdict at its check edge");
+
+  ap_flush_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !flushing_q || !grant_req_ready)
+  else $error("grant accepted during a flush");
+
+`ifndef FORMAL
+  // the same handshakes as sequences
+
+  ap_req_stable :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      grant_req_valid && !grant_req_ready |=> grant_req_valid && $stable(
+      grant_req
+  ));
+
+  ap_burst_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid && !burst_ready && !flush_start && !flushing_q |=> burst_valid && $stable(
+      burst
+  ))
+  else $error("burst dropped before its handshake");
+
+  ap_reject_next :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && !passed |=> reject_valid_q)
+  else $error("rejected grant without a verdict at its check edge");
+`endif
+`endif
+  `undef HBL_US_SCHED_CHECKS
+
+endmodule

@@ -1,0 +1,203 @@
+module hbl_us_responses #(
+    parameter type grant_rsp_t = hbl_pkg::hbl_grant_rsp_t,
+    parameter int unsigned Ring = 8,
+    parameter int unsigned SeqBits = 8
+) (
+    input  logic                                                     clk,
+    // rst_n also disables the checks at the end of the module
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                     reject_valid,
+    input  logic                       [hbl_pkg::GRANT_TAG_BITS-1:0] reject_tag,
+    input  hbl_pkg::hbl_grant_status_e                               reject_status,
+    input  logic                                                     issue,
+    input  logic                       [hbl_pkg::GRANT_TAG_BITS-1:0] issue_tag,
+    input  logic                                                     issue_bank,
+    // grant order, kept for the checks only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                       [                SeqBits-1:0] issue_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                     outcome_valid,
+    input  hbl_pkg::hbl_us_outcome_t                                 outcome,
+    input  logic                                                     snapshot,
+    output logic                                                     room,
+    output logic                                                     grant_rsp_valid,
+    output grant_rsp_t                                               grant_rsp,
+    output logic                       [                        1:0] issued_banks,
+    output hbl_pkg::hbl_us_counters_t                                counters,
+    output hbl_pkg::hbl_us_event_t                                   events
+);
+
+  import hbl_pkg::*;
+
+  localparam int unsigned RING = Ring;
+  localparam int unsigned RING_BITS = $clog2(RING);
+
+  typedef logic [RING_BITS-1:0] ring_ptr_t;
+  typedef logic [RING_BITS:0] ring_count_t;
+
+  // issued grants until their outcome has left
+
+  logic            [RING-1:0]                     ring_valid_q;
+  logic            [RING-1:0][GRANT_TAG_BITS-1:0] ring_tag_q;
+  logic            [RING-1:0]                     ring_bank_q;
+  hbl_us_outcome_t [RING-1:0]                     ring_outcome_q;
+  ring_ptr_t                                      push_ptr_q;
+  ring_ptr_t                                      outcome_ptr_q;
+  ring_ptr_t                                      pop_ptr_q;
+  ring_count_t                                    ring_count_q;
+  ring_count_t                                    outcomes_q;
+  logic                                           verdict;
+  logic                                           pop;
+
+  ring_count_t                                    ring_count_next;
+
+  assign verdict         = reject_valid || issue;
+  assign pop             = !verdict && outcomes_q != '0;
+  assign ring_count_next = ring_count_q + ring_count_t'(issue) - ring_count_t'(pop);
+
+  // outcomes wait for the end of their packet, so a slow payload source can
+  // leave many issued grants unanswered, and a full ring holds the next issue
+  assign room            = ring_count_next < ring_count_t'(RING);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_valid_q  <= '0;
+      push_ptr_q    <= '0;
+      outcome_ptr_q <= '0;
+      pop_ptr_q     <= '0;
+      ring_count_q  <= '0;
+      outcomes_q    <= '0;
+    end else begin
+      if (issue) begin
+        ring_valid_q[push_ptr_q] <= 1'b1;
+        push_ptr_q               <= push_ptr_q + 1'b1;
+      end
+      if (outcome_valid) begin
+        outcome_ptr_q <= outcome_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        ring_valid_q[pop_ptr_q] <= 1'b0;
+        pop_ptr_q               <= pop_ptr_q + 1'b1;
+      end
+      ring_count_q <= ring_count_next;
+      outcomes_q   <= outcomes_q + ring_count_t'(outcome_valid) - ring_count_t'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      ring_tag_q[push_ptr_q]  <= issue_tag;
+      ring_bank_q[push_ptr_q] <= issue_bank;
+    end
+    if (outcome_valid) begin
+      ring_outcome_q[outcome_ptr_q] <= outcome;
+    end
+  end
+
+  always_comb begin
+    issued_banks = '0;
+    for (int i = 0; i < RING; i++) begin
+      if (ring_valid_q[i]) begin
+        issued_banks[ring_bank_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // response port, verdicts first
+
+  // ISSUED goes out at the handshake edge itself, so the port follows
+  // burst_ready through this multiplexer rather than from a register
+  hbl_grant_status_e                      rsp_status;
+  logic              [GRANT_TAG_BITS-1:0] rsp_tag;
+  logic                                   rsp_mismatch;
+
+  always_comb begin
+    if (reject_valid) begin
+      rsp_tag      = reject_tag;
+      rsp_status   = reject_status;
+      rsp_mismatch = 1'b0;
+    end else if (issue) begin
+      rsp_tag      = issue_tag;
+      rsp_status   = HBL_GRANT_ISSUED;
+      rsp_mismatch = 1'b0;
+    end else begin
+      rsp_tag      = ring_tag_q[pop_ptr_q];
+      rsp_status   = ring_outcome_q[pop_ptr_q].status;
+      rsp_mismatch = ring_outcome_q[pop_ptr_q].length_mismatch;
+    end
+
+    grant_rsp                 = '0;
+    grant_rsp.tag             = rsp_tag;
+    grant_rsp.status          = rsp_status;
+    grant_rsp.length_mismatch = rsp_mismatch;
+  end
+
+  assign grant_rsp_valid = verdict || pop;
+
+  // counters and events
+
+  hbl_us_counters u_counters (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .snapshot           (snapshot),
+      .rsp_valid          (grant_rsp_valid),
+      .rsp_status         (rsp_status),
+      .rsp_length_mismatch(rsp_mismatch),
+      .counters           (counters),
+      .events             (events)
+  );
+
+`ifdef FORMAL
+  `define HBL_US_RESPONSES_CHECKS
+`elsif SYNTHESIS
+`else
+  `define HBL_US_RESPONSES_CHECKS
+`endif
+
+`ifdef HBL_US_RESPONSES_CHECKS
+  logic [   RING-1:0][SeqBits-1:0] ring_seq_q;
+  logic [SeqBits-1:0]              outcome_seq_q;
+  logic                            outcome_seen_q;
+  logic [SeqBits-1:0]              outcome_step;
+
+  assign outcome_step = ring_seq_q[pop_ptr_q] - outcome_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_seq_q  <= '0;
+      outcome_seen_q <= 1'b0;
+    end else if (pop) begin
+      outcome_seq_q  <= ring_seq_q[pop_ptr_q];
+      outcome_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      ring_seq_q[push_ptr_q] <= issue_seq;
+    end
+  end
+
+  ap_one_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reject_valid && issue))
+  else $error("two verdicts at one edge");
+
+  ap_ring_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue || ring_count_q < ring_count_t'(RING))
+  else $error("issued grants overflow the outcome ring");
+
+  ap_verdict_before_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !outcome_valid || outcomes_q < ring_count_q)
+  else $error("outcome for a grant without an ISSUED verdict");
+
+  // successive outcomes belong to later grants, within the span of the queue
+  ap_outcome_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pop && outcome_seen_q) || (outcome_step != '0 && !outcome_step[SeqBits-1]))
+  else $error("outcome out of issue order");
+`endif
+  `undef HBL_US_RESPONSES_CHECKS
+
+endmodule
