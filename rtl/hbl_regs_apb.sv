@@ -3,7 +3,9 @@ module hbl_regs_apb #(
     parameter type req_t = hbl_regs_pkg::hbl_regs_req_t,
     parameter type rsp_t = hbl_regs_pkg::hbl_regs_rsp_t,
     parameter int unsigned TIMEOUT_CYCLES = 64,
-    parameter int unsigned SETTLE_BEATS = 4
+    parameter int unsigned SETTLE_BEATS = 4,
+    parameter int unsigned STOP_CYCLES = 24,
+    parameter int unsigned RUN_CYCLES = 64
 ) (
     input  logic                               pclk,
     input  logic                               rst_n,
@@ -24,13 +26,17 @@ module hbl_regs_apb #(
     output req_t                               cdc_req_data,
     input  logic                               cdc_ack,
     input  rsp_t                               cdc_rsp,
-    input  logic                               cdc_beat
+    input  logic                               cdc_beat,
+    // line clock watchdog
+    output logic                               tx_force_off
 );
 
   import hbl_regs_pkg::*;
 
   localparam int unsigned WAIT_BITS = $clog2(TIMEOUT_CYCLES);
   localparam int unsigned BEAT_BITS = $clog2(SETTLE_BEATS + 1);
+  localparam int unsigned STOP_BITS = $clog2(STOP_CYCLES + 1);
+  localparam int unsigned RUN_BITS = $clog2(RUN_CYCLES + 1);
 
   typedef enum logic [1:0] {
     CDC_IDLE,
@@ -90,6 +96,61 @@ module hbl_regs_apb #(
 
   assign settled = (beats == BEAT_BITS'(SETTLE_BEATS));
 
+  // line clock watchdog
+
+  // the heartbeat toggles every four line cycles, well within STOP_CYCLES at
+  // any line clock above 20 MHz. the watchdog has a heartbeat synchronizer of
+  // its own and is cleared by the line reset only, so an APB reset never lifts
+  // the force. tx_force_off reaches tx_en through one gate and no line clock
+  // edge, so that path is a false path.
+  logic                 watch_beat;
+  logic                 watch_beat_q;
+  logic                 beat_seen;
+  logic [STOP_BITS-1:0] quiet;
+  logic [ RUN_BITS-1:0] running;
+  logic                 stopped;
+
+  hbl_sync #(
+      .WIDTH(1)
+  ) u_watch_sync (
+      .clk  (pclk),
+      .rst_n(line_ready),
+      .d    (cdc_beat),
+      .q    (watch_beat)
+  );
+
+  assign beat_seen = watch_beat != watch_beat_q;
+  assign stopped   = quiet == STOP_BITS'(STOP_CYCLES);
+
+  always_ff @(posedge pclk or negedge line_ready) begin
+    if (!line_ready) begin
+      watch_beat_q <= 1'b0;
+      quiet        <= '0;
+      running      <= '0;
+      tx_force_off <= 1'b0;
+    end else begin
+      watch_beat_q <= watch_beat;
+
+      if (beat_seen) begin
+        quiet <= '0;
+      end else if (!stopped) begin
+        quiet <= quiet + 1'b1;
+      end
+
+      if (!tx_force_off || stopped) begin
+        running <= '0;
+      end else if (running != RUN_BITS'(RUN_CYCLES)) begin
+        running <= running + 1'b1;
+      end
+
+      if (stopped && !beat_seen) begin
+        tx_force_off <= 1'b1;
+      end else if (running == RUN_BITS'(RUN_CYCLES)) begin
+        tx_force_off <= 1'b0;
+      end
+    end
+  end
+
   // address decode
 
   word_t word;
@@ -102,7 +163,7 @@ module hbl_regs_apb #(
   assign access    = psel && penable;
   assign strobe_ok = !pwrite || (pstrb == '1);
   assign apb_hit   = is_apb_register(word);
-  assign line_hit  = is_line_register(word);
+  assign line_hit  = is_line_register(Cfg, word);
 
   // line-domain access control
 
@@ -198,11 +259,26 @@ module hbl_regs_apb #(
     end
   end
 
+  // set for as long as the force lasts, so a clear during a stop is lost
+  logic stopped_flag;
+
+  always_ff @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_flag <= 1'b0;
+    end else if (tx_force_off) begin
+      stopped_flag <= 1'b1;
+    end else if (apb_write && (word == word_of(REG_CDC_STATUS)) && pwdata[CDC_STOPPED_BIT]) begin
+      stopped_flag <= 1'b0;
+    end
+  end
+
   always_comb begin
-    cdc_status                     = '0;
-    cdc_status[CDC_LINE_RESET_BIT] = !line_ready;
-    cdc_status[CDC_TIMEOUT_BIT]    = timeout_flag;
-    cdc_status[CDC_PENDING_BIT]    = pending;
+    cdc_status                       = '0;
+    cdc_status[CDC_LINE_RESET_BIT]   = !line_ready;
+    cdc_status[CDC_TIMEOUT_BIT]      = timeout_flag;
+    cdc_status[CDC_PENDING_BIT]      = pending;
+    cdc_status[CDC_LINE_STOPPED_BIT] = tx_force_off;
+    cdc_status[CDC_STOPPED_BIT]      = stopped_flag;
   end
 
   // response
@@ -283,6 +359,14 @@ module hbl_regs_apb #(
       line_served
   ) |-> ##[0:TIMEOUT_CYCLES-1] pready)
   else $error("line access not ended within its timeout");
+
+  ap_force_released_running :
+  assert property (@(posedge pclk) disable iff (!line_ready) $fell(
+      tx_force_off
+  ) |-> $past(
+      quiet < STOP_BITS'(STOP_CYCLES)
+  ))
+  else $error("clock-stop force released with the line clock stopped");
 
   ap_settled_kept :
   assert property (@(posedge pclk) disable iff (!rst_n) settled |=> settled)

@@ -44,8 +44,53 @@ package hbl_regs_pkg;
   localparam addr_t REG_PONID_HEC_FAILS = 12'h1A0;
   localparam addr_t REG_SFC_JUMPS = 12'h1A4;
   localparam addr_t REG_BER_LAST = 12'h1A8;
+  localparam addr_t REG_US_SENT = 12'h1AC;
+  localparam addr_t REG_US_UNDERRUN = 12'h1B0;
+  localparam addr_t REG_US_ABANDONED = 12'h1B4;
+  localparam addr_t REG_US_LATE = 12'h1B8;
+  localparam addr_t REG_US_OVERLAP = 12'h1BC;
+  localparam addr_t REG_US_BAD_FRAME = 12'h1C0;
+  localparam addr_t REG_US_BAD_PROFILE = 12'h1C4;
+  localparam addr_t REG_US_FLUSHED = 12'h1C8;
+  localparam addr_t REG_US_LENGTH_MISMATCH = 12'h1CC;
+  localparam addr_t REG_US_CTRL = 12'h200;
+  localparam addr_t REG_EQ_DELAY = 12'h204;
+  localparam addr_t REG_RESPONSE_TIME = 12'h208;
+  localparam addr_t REG_LASER_CTRL = 12'h20C;
+  localparam addr_t REG_ISSUE_LEAD = 12'h210;
+  localparam addr_t REG_PROFILE_COUNT = 12'h214;
+  localparam addr_t REG_US_STATUS = 12'h218;
+  localparam addr_t REG_PROFILE_BANK = 12'h21C;
+  localparam addr_t REG_TOD_CTRL = 12'h300;
+  localparam addr_t REG_TOD_SEC_LO = 12'h304;
+  localparam addr_t REG_TOD_SEC_HI = 12'h308;
+  localparam addr_t REG_TOD_NS = 12'h30C;
+  localparam addr_t REG_TOD_INCR_LO = 12'h310;
+  localparam addr_t REG_TOD_INCR_HI = 12'h314;
+  localparam addr_t REG_TOD_SET_SEC_LO = 12'h318;
+  localparam addr_t REG_TOD_SET_SEC_HI = 12'h31C;
+  localparam addr_t REG_TOD_SET_NS = 12'h320;
+  localparam addr_t REG_TOD_STEP = 12'h324;
+  localparam addr_t REG_TOD_CAP_SFC_LO = 12'h328;
+  localparam addr_t REG_TOD_CAP_SFC_HI = 12'h32C;
+  localparam addr_t REG_TOD_CAP_STATUS = 12'h330;
+  localparam addr_t REG_TOD_CAP_SEC_LO = 12'h334;
+  localparam addr_t REG_TOD_CAP_SEC_HI = 12'h338;
+  localparam addr_t REG_TOD_CAP_NS = 12'h33C;
+  localparam addr_t REG_TOD_CAP_FRAC = 12'h340;
+  localparam addr_t REG_PROFILE_BASE = 12'h400;
 
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTERS = 20;
+
+  // profile registers, at REG_PROFILE_BASE + PROFILE_STRIDE * p
+  localparam addr_t PROFILE_STRIDE = 12'h020;
+  localparam addr_t PROFILE_PREAMBLE_HI = 12'h000;
+  localparam addr_t PROFILE_PREAMBLE_LO = 12'h004;
+  localparam addr_t PROFILE_REPEATS = 12'h008;
+  localparam addr_t PROFILE_DELIMITER_HI = 12'h00C;
+  localparam addr_t PROFILE_DELIMITER_LO = 12'h010;
+  localparam int unsigned PROFILE_FIELD_BITS = 3;
+  localparam int unsigned PROFILE_INDEX_BITS = 3;
 
   // reset values
 
@@ -57,6 +102,11 @@ package hbl_regs_pkg;
   localparam data_t SF_CLEAR_RESET = 32'h0000_0000;
   localparam data_t SD_SET_RESET = 32'hFFFF_FFFF;
   localparam data_t SD_CLEAR_RESET = 32'h0000_0000;
+  localparam data_t US_CTRL_RESET = 32'h0000_0000;
+  localparam data_t EQ_DELAY_RESET = 32'h0000_0000;
+  localparam data_t RESPONSE_TIME_RESET = 32'h0005_50CD;
+  localparam data_t LASER_CTRL_RESET = 32'h0040_0040;
+  localparam data_t ISSUE_LEAD_RESET = 32'h0000_2000;
 
   // field positions
 
@@ -70,6 +120,8 @@ package hbl_regs_pkg;
   localparam int unsigned CDC_LINE_RESET_BIT = 0;
   localparam int unsigned CDC_TIMEOUT_BIT = 1;
   localparam int unsigned CDC_PENDING_BIT = 2;
+  localparam int unsigned CDC_LINE_STOPPED_BIT = 3;
+  localparam int unsigned CDC_STOPPED_BIT = 4;
 
   localparam int unsigned SYNC_COMPAT_BIT = 0;
   localparam int unsigned SYNC_PSYNC_DIST_LSB = 4;
@@ -88,6 +140,32 @@ package hbl_regs_pkg;
 
   localparam int unsigned SNAPSHOT_TAKE_BIT = 0;
 
+  localparam int unsigned US_ENABLE_BIT = 0;
+  localparam int unsigned LASER_LEAD_LSB = 0;
+  localparam int unsigned LASER_LAG_LSB = 16;
+  localparam int unsigned PROFILE_COUNT_BITS = 4;
+  localparam int unsigned US_QUEUED_BITS = 16;
+
+  localparam int unsigned BANK_ACTIVE_BIT = 0;
+  localparam int unsigned BANK_PENDING_BIT = 1;
+  localparam int unsigned BANK_COMMIT_BIT = 8;
+
+  localparam int unsigned TOD_SET_BIT = 0;
+  localparam int unsigned TOD_STEP_BIT = 1;
+  localparam int unsigned TOD_RATE_BIT = 2;
+  localparam int unsigned TOD_ARM_BIT = 3;
+  localparam int unsigned TOD_DISARM_BIT = 4;
+
+  localparam int unsigned TOD_SEC_HI_BITS = hbl_pkg::TOD_SEC_BITS - DATA_BITS;
+  localparam int unsigned TOD_INCR_HI_BITS = hbl_pkg::TOD_INCR_BITS - DATA_BITS;
+  localparam int unsigned TOD_FRAC_LSB = 12;
+  localparam int unsigned NS_MAX = hbl_pkg::NS_PER_SECOND - 1;
+  localparam int unsigned STEP_MAX = 999_999_000;
+
+  localparam int unsigned CAP_ARMED_BIT = 0;
+  localparam int unsigned CAP_DONE_BIT = 1;
+  localparam int unsigned CAP_MISSED_BIT = 2;
+
   // interrupt events
 
   localparam int unsigned IRQ_SYNC_GAINED = 0;
@@ -105,7 +183,11 @@ package hbl_regs_pkg;
   localparam int unsigned IRQ_SD_SET = 12;
   localparam int unsigned IRQ_SD_CLEAR = 13;
   localparam int unsigned IRQ_INTERVAL_DONE = 14;
-  localparam int unsigned IRQ_BITS = 15;
+  localparam int unsigned IRQ_US_REJECT = 15;
+  localparam int unsigned IRQ_US_UNDERRUN = 16;
+  localparam int unsigned IRQ_US_LENGTH_MISMATCH = 17;
+  localparam int unsigned IRQ_TOD_CAPTURE = 18;
+  localparam int unsigned IRQ_BITS = 19;
 
   typedef logic [IRQ_BITS-1:0] irq_t;
 
@@ -134,12 +216,27 @@ package hbl_regs_pkg;
     return addr_of(word) inside {REG_ID, REG_BUILD, REG_CDC_STATUS};
   endfunction
 
-  function automatic logic is_line_register(word_t word);
-    return addr_of(word) inside {REG_SYNC_CTRL, REG_LOS_CTRL, REG_SYNC_STATUS, REG_SFC_LO,
-                                 REG_SFC_HI, REG_PONID_LO, REG_PONID_HI, REG_IRQ_STATUS,
-                                 REG_IRQ_ENABLE, REG_BER_INTERVAL, REG_SF_SET, REG_SF_CLEAR,
-                                 REG_SD_SET, REG_SD_CLEAR, REG_STATS_STATUS, REG_SNAPSHOT,
-                                 [REG_CORRECTED_SYMBOLS : REG_BER_LAST]};
+  // the profile slots of a build; the words past the delimiter are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_profile_register(hbl_pkg::hbl_cfg_t cfg, word_t word);
+    addr_t addr;
+    addr_t limit;
+    addr  = addr_of(word);
+    limit = REG_PROFILE_BASE + PROFILE_STRIDE * addr_t'(cfg.profiles);
+    return addr >= REG_PROFILE_BASE && addr < limit
+        && (addr & (PROFILE_STRIDE - 1)) <= PROFILE_DELIMITER_LO;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_line_register(hbl_pkg::hbl_cfg_t cfg, word_t word);
+    logic fixed;
+    fixed = addr_of(word)
+        inside {REG_SYNC_CTRL, REG_LOS_CTRL, REG_SYNC_STATUS, REG_SFC_LO, REG_SFC_HI, REG_PONID_LO,
+                REG_PONID_HI, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_BER_INTERVAL, REG_SF_SET,
+                REG_SF_CLEAR, REG_SD_SET, REG_SD_CLEAR, REG_STATS_STATUS, REG_SNAPSHOT,
+                [REG_CORRECTED_SYMBOLS : REG_US_LENGTH_MISMATCH], [REG_US_CTRL : REG_PROFILE_BANK],
+                [REG_TOD_CTRL : REG_TOD_CAP_FRAC]};
+    return fixed || is_profile_register(cfg, word);
   endfunction
 
   function automatic data_t build_value(hbl_pkg::hbl_cfg_t cfg);

@@ -22,6 +22,45 @@
 #define HBL_SD_CLEAR_OFFSET           0x150u
 #define HBL_STATS_STATUS_OFFSET       0x154u
 #define HBL_SNAPSHOT_OFFSET           0x158u
+#define HBL_US_CTRL_OFFSET            0x200u
+#define HBL_EQ_DELAY_OFFSET           0x204u
+#define HBL_RESPONSE_TIME_OFFSET      0x208u
+#define HBL_LASER_CTRL_OFFSET         0x20Cu
+#define HBL_ISSUE_LEAD_OFFSET         0x210u
+#define HBL_PROFILE_COUNT_OFFSET      0x214u
+#define HBL_US_STATUS_OFFSET          0x218u
+#define HBL_PROFILE_BANK_OFFSET       0x21Cu
+#define HBL_TOD_CTRL_OFFSET           0x300u
+#define HBL_TOD_SEC_LO_OFFSET         0x304u
+#define HBL_TOD_SEC_HI_OFFSET         0x308u
+#define HBL_TOD_NS_OFFSET             0x30Cu
+#define HBL_TOD_INCR_LO_OFFSET        0x310u
+#define HBL_TOD_INCR_HI_OFFSET        0x314u
+#define HBL_TOD_SET_SEC_LO_OFFSET     0x318u
+#define HBL_TOD_SET_SEC_HI_OFFSET     0x31Cu
+#define HBL_TOD_SET_NS_OFFSET         0x320u
+#define HBL_TOD_STEP_OFFSET           0x324u
+#define HBL_TOD_CAP_SFC_LO_OFFSET     0x328u
+#define HBL_TOD_CAP_SFC_HI_OFFSET     0x32Cu
+#define HBL_TOD_CAP_STATUS_OFFSET     0x330u
+#define HBL_TOD_CAP_SEC_LO_OFFSET     0x334u
+#define HBL_TOD_CAP_SEC_HI_OFFSET     0x338u
+#define HBL_TOD_CAP_NS_OFFSET         0x33Cu
+#define HBL_TOD_CAP_FRAC_OFFSET       0x340u
+
+/* profile p, for p below BUILD.profiles; these reach the shadow bank */
+
+#define HBL_PROFILE_BASE_OFFSET       0x400u
+#define HBL_PROFILE_STRIDE            0x020u
+#define HBL_PROFILE_OFFSET(p)         (HBL_PROFILE_BASE_OFFSET + HBL_PROFILE_STRIDE * (p))
+#define HBL_PROFILE_PREAMBLE_HI       0x00u
+#define HBL_PROFILE_PREAMBLE_LO       0x04u
+#define HBL_PROFILE_REPEATS           0x08u
+#define HBL_PROFILE_DELIMITER_HI      0x0Cu
+#define HBL_PROFILE_DELIMITER_LO      0x10u
+
+#define HBL_PROFILE_REPEATS_SHIFT     0u
+#define HBL_PROFILE_REPEATS_MASK      0x000000FFu
 
 /* counters, values as of the last snapshot */
 
@@ -36,6 +75,15 @@
 #define HBL_PONID_HEC_FAILS_OFFSET    0x1A0u
 #define HBL_SFC_JUMPS_OFFSET          0x1A4u
 #define HBL_BER_LAST_OFFSET           0x1A8u
+#define HBL_US_SENT_OFFSET            0x1ACu
+#define HBL_US_UNDERRUN_OFFSET        0x1B0u
+#define HBL_US_ABANDONED_OFFSET       0x1B4u
+#define HBL_US_LATE_OFFSET            0x1B8u
+#define HBL_US_OVERLAP_OFFSET         0x1BCu
+#define HBL_US_BAD_FRAME_OFFSET       0x1C0u
+#define HBL_US_BAD_PROFILE_OFFSET     0x1C4u
+#define HBL_US_FLUSHED_OFFSET         0x1C8u
+#define HBL_US_LENGTH_MISMATCH_OFFSET 0x1CCu
 
 /* reset values */
 
@@ -47,6 +95,13 @@
 #define HBL_SF_CLEAR_RESET            0x00000000u
 #define HBL_SD_SET_RESET              0xFFFFFFFFu
 #define HBL_SD_CLEAR_RESET            0x00000000u
+#define HBL_US_CTRL_RESET             0x00000000u
+#define HBL_EQ_DELAY_RESET            0x00000000u
+#define HBL_RESPONSE_TIME_RESET       0x000550CDu
+#define HBL_LASER_CTRL_RESET          0x00400040u
+#define HBL_ISSUE_LEAD_RESET          0x00002000u
+#define HBL_TOD_INCR_W32_RESET        0x3370B96A673Eull
+#define HBL_TOD_INCR_W64_RESET        0x66E172D4CE7Cull
 
 /* BUILD */
 
@@ -71,6 +126,10 @@
 #define HBL_CDC_STATUS_TIMEOUT_MASK     0x00000002u
 #define HBL_CDC_STATUS_PENDING_SHIFT    2u
 #define HBL_CDC_STATUS_PENDING_MASK     0x00000004u
+#define HBL_CDC_STATUS_LINE_STOPPED_SHIFT 3u
+#define HBL_CDC_STATUS_LINE_STOPPED_MASK  0x00000008u
+#define HBL_CDC_STATUS_STOPPED_SHIFT      4u
+#define HBL_CDC_STATUS_STOPPED_MASK       0x00000010u
 
 /* SYNC_CTRL */
 
@@ -132,6 +191,10 @@
 #define HBL_IRQ_SD_SET_SHIFT          12u
 #define HBL_IRQ_SD_CLEAR_SHIFT        13u
 #define HBL_IRQ_INTERVAL_DONE_SHIFT   14u
+#define HBL_IRQ_US_REJECT_SHIFT       15u
+#define HBL_IRQ_US_UNDERRUN_SHIFT     16u
+#define HBL_IRQ_US_LENGTH_MISMATCH_SHIFT 17u
+#define HBL_IRQ_TOD_CAPTURE_SHIFT     18u
 
 #define HBL_IRQ_SYNC_GAINED           (1u << HBL_IRQ_SYNC_GAINED_SHIFT)
 #define HBL_IRQ_FRAME_LOST            (1u << HBL_IRQ_FRAME_LOST_SHIFT)
@@ -148,7 +211,11 @@
 #define HBL_IRQ_SD_SET                (1u << HBL_IRQ_SD_SET_SHIFT)
 #define HBL_IRQ_SD_CLEAR              (1u << HBL_IRQ_SD_CLEAR_SHIFT)
 #define HBL_IRQ_INTERVAL_DONE         (1u << HBL_IRQ_INTERVAL_DONE_SHIFT)
-#define HBL_IRQ_ALL                   0x00007FFFu
+#define HBL_IRQ_US_REJECT             (1u << HBL_IRQ_US_REJECT_SHIFT)
+#define HBL_IRQ_US_UNDERRUN           (1u << HBL_IRQ_US_UNDERRUN_SHIFT)
+#define HBL_IRQ_US_LENGTH_MISMATCH    (1u << HBL_IRQ_US_LENGTH_MISMATCH_SHIFT)
+#define HBL_IRQ_TOD_CAPTURE           (1u << HBL_IRQ_TOD_CAPTURE_SHIFT)
+#define HBL_IRQ_ALL                   0x0007FFFFu
 
 /* BER_INTERVAL */
 
@@ -166,5 +233,127 @@
 
 #define HBL_SNAPSHOT_TAKE_SHIFT       0u
 #define HBL_SNAPSHOT_TAKE_MASK        0x00000001u
+
+/* US_CTRL */
+
+#define HBL_US_CTRL_ENABLE_SHIFT      0u
+#define HBL_US_CTRL_ENABLE_MASK       0x00000001u
+
+/* EQ_DELAY, line bits; stored as at most BUILD.max_eqd_frames times
+   HBL_LINE_BITS_PER_FRAME */
+
+#define HBL_EQ_DELAY_EQ_DELAY_SHIFT   0u
+#define HBL_EQ_DELAY_EQ_DELAY_MASK    0x007FFFFFu
+#define HBL_LINE_BITS_PER_FRAME       1244160u
+
+/* RESPONSE_TIME, line bits */
+
+#define HBL_RESPONSE_TIME_RESPONSE_SHIFT 0u
+#define HBL_RESPONSE_TIME_RESPONSE_MASK  0x000FFFFFu
+
+/* LASER_CTRL, upstream bits */
+
+#define HBL_LASER_CTRL_LEAD_SHIFT     0u
+#define HBL_LASER_CTRL_LEAD_MASK      0x00000FFFu
+#define HBL_LASER_CTRL_LAG_SHIFT      16u
+#define HBL_LASER_CTRL_LAG_MASK       0x0FFF0000u
+
+/* ISSUE_LEAD, upstream bits; stored as at least HBL_ISSUE_LEAD_MIN */
+
+#define HBL_ISSUE_LEAD_ISSUE_LEAD_SHIFT 0u
+#define HBL_ISSUE_LEAD_ISSUE_LEAD_MASK  0x000FFFFFu
+#define HBL_ISSUE_LEAD_MIN            4096u
+
+/* PROFILE_COUNT; stored as 1 to BUILD.profiles */
+
+#define HBL_PROFILE_COUNT_COUNT_SHIFT 0u
+#define HBL_PROFILE_COUNT_COUNT_MASK  0x0000000Fu
+
+/* US_STATUS */
+
+#define HBL_US_STATUS_QUEUED_SHIFT    0u
+#define HBL_US_STATUS_QUEUED_MASK     0x0000FFFFu
+
+/* PROFILE_BANK */
+
+#define HBL_PROFILE_BANK_ACTIVE_SHIFT  0u
+#define HBL_PROFILE_BANK_ACTIVE_MASK   0x00000001u
+#define HBL_PROFILE_BANK_PENDING_SHIFT 1u
+#define HBL_PROFILE_BANK_PENDING_MASK  0x00000002u
+#define HBL_PROFILE_BANK_COMMIT_SHIFT  8u
+#define HBL_PROFILE_BANK_COMMIT_MASK   0x00000100u
+
+/* TOD_CTRL */
+
+#define HBL_TOD_CTRL_SET_SHIFT        0u
+#define HBL_TOD_CTRL_SET_MASK         0x00000001u
+#define HBL_TOD_CTRL_STEP_SHIFT       1u
+#define HBL_TOD_CTRL_STEP_MASK        0x00000002u
+#define HBL_TOD_CTRL_RATE_SHIFT       2u
+#define HBL_TOD_CTRL_RATE_MASK        0x00000004u
+#define HBL_TOD_CTRL_ARM_SHIFT        3u
+#define HBL_TOD_CTRL_ARM_MASK         0x00000008u
+#define HBL_TOD_CTRL_DISARM_SHIFT     4u
+#define HBL_TOD_CTRL_DISARM_MASK      0x00000010u
+
+/* time registers; reading TOD_SEC_LO captures TOD_SEC_HI and TOD_NS for the
+   next reads */
+
+#define HBL_TOD_SEC_LO_SEC_SHIFT      0u
+#define HBL_TOD_SEC_LO_SEC_MASK       0xFFFFFFFFu
+#define HBL_TOD_SEC_HI_SEC_SHIFT      0u
+#define HBL_TOD_SEC_HI_SEC_MASK       0x0000FFFFu
+#define HBL_TOD_NS_NS_SHIFT           0u
+#define HBL_TOD_NS_NS_MASK            0x3FFFFFFFu
+#define HBL_TOD_NS_MAX                999999999u
+
+/* TOD_INCR_LO and TOD_INCR_HI, units of 2^-44 ns */
+
+#define HBL_TOD_INCR_LO_INCR_SHIFT    0u
+#define HBL_TOD_INCR_LO_INCR_MASK     0xFFFFFFFFu
+#define HBL_TOD_INCR_HI_INCR_SHIFT    0u
+#define HBL_TOD_INCR_HI_INCR_MASK     0x0000FFFFu
+
+/* TOD_SET_SEC_LO, TOD_SET_SEC_HI and TOD_SET_NS */
+
+#define HBL_TOD_SET_SEC_LO_SEC_SHIFT  0u
+#define HBL_TOD_SET_SEC_LO_SEC_MASK   0xFFFFFFFFu
+#define HBL_TOD_SET_SEC_HI_SEC_SHIFT  0u
+#define HBL_TOD_SET_SEC_HI_SEC_MASK   0x0000FFFFu
+#define HBL_TOD_SET_NS_NS_SHIFT       0u
+#define HBL_TOD_SET_NS_NS_MASK        0x3FFFFFFFu
+
+/* TOD_STEP, signed ns; a magnitude above HBL_TOD_NS_MAX is stored as it */
+
+#define HBL_TOD_STEP_STEP_SHIFT       0u
+#define HBL_TOD_STEP_STEP_MASK        0xFFFFFFFFu
+
+/* TOD_CAP_SFC_LO and TOD_CAP_SFC_HI */
+
+#define HBL_TOD_CAP_SFC_LO_SFC_SHIFT  0u
+#define HBL_TOD_CAP_SFC_LO_SFC_MASK   0xFFFFFFFFu
+#define HBL_TOD_CAP_SFC_HI_SFC_SHIFT  0u
+#define HBL_TOD_CAP_SFC_HI_SFC_MASK   0x0007FFFFu
+
+/* TOD_CAP_STATUS */
+
+#define HBL_TOD_CAP_STATUS_ARMED_SHIFT  0u
+#define HBL_TOD_CAP_STATUS_ARMED_MASK   0x00000001u
+#define HBL_TOD_CAP_STATUS_DONE_SHIFT   1u
+#define HBL_TOD_CAP_STATUS_DONE_MASK    0x00000002u
+#define HBL_TOD_CAP_STATUS_MISSED_SHIFT 2u
+#define HBL_TOD_CAP_STATUS_MISSED_MASK  0x00000004u
+
+/* captured time, held until the next arm; TOD_CAP_FRAC holds fraction
+   bits 43 to 12 */
+
+#define HBL_TOD_CAP_SEC_LO_SEC_SHIFT  0u
+#define HBL_TOD_CAP_SEC_LO_SEC_MASK   0xFFFFFFFFu
+#define HBL_TOD_CAP_SEC_HI_SEC_SHIFT  0u
+#define HBL_TOD_CAP_SEC_HI_SEC_MASK   0x0000FFFFu
+#define HBL_TOD_CAP_NS_NS_SHIFT       0u
+#define HBL_TOD_CAP_NS_NS_MASK        0x3FFFFFFFu
+#define HBL_TOD_CAP_FRAC_FRAC_SHIFT   0u
+#define HBL_TOD_CAP_FRAC_FRAC_MASK    0xFFFFFFFFu
 
 #endif

@@ -25,6 +25,15 @@ module tb_regs;
       | (32'(Cfg.mode == hbl_pkg::HBL_XGSPON) << 8) | 32'(Cfg.width);
   localparam data_t SYNC_CTRL_MASK = 32'h0000_F771;
   localparam irq_t IRQ_ALL = '1;
+  localparam int unsigned PROFILES = Cfg.profiles;
+  localparam int unsigned MAX_PROFILES = hbl_pkg::MAX_PROFILES;
+  localparam data_t MAX_EQ_DELAY = 32'(Cfg.max_eqd_frames) * 32'd1_244_160;
+  localparam data_t MAX_NS = 32'd999_999_999;
+  localparam logic [47:0] TOD_INCR_RESET = (Cfg.width == 32) ? 48'h3370_B96A_673E
+      : 48'h66E1_72D4_CE7C;
+  localparam data_t MAX_STEP = 32'd999_999_000;
+  localparam int STOP_LIMIT_CYCLES = 32;
+  localparam int RELEASE_CYCLES = 64;
 
   // clocks and resets
 
@@ -62,57 +71,81 @@ module tb_regs;
 
   // device under test
 
-  logic                         [11:0] paddr;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic                         [31:0] pwdata;
-  logic                         [ 3:0] pstrb;
-  logic                         [31:0] prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                irq;
+  logic                         [11:0]                   paddr;
+  logic                                                  psel;
+  logic                                                  penable;
+  logic                                                  pwrite;
+  logic                         [31:0]                   pwdata;
+  logic                         [ 3:0]                   pstrb;
+  logic                         [31:0]                   prdata;
+  logic                                                  pready;
+  logic                                                  pslverr;
+  logic                                                  irq;
 
-  hbl_pkg::hbl_sync_ctrl_t             sync_ctrl;
-  hbl_pkg::hbl_stats_ctrl_t            stats_ctrl;
-  logic                                snapshot;
-  hbl_pkg::hbl_sync_status_t           sync_status;
-  hbl_pkg::hbl_sync_event_t            sync_events;
-  hbl_pkg::hbl_psbd_status_t           psbd_status;
-  hbl_pkg::hbl_psbd_event_t            psbd_events;
-  hbl_pkg::hbl_delivery_event_t        delivery_events;
-  hbl_pkg::hbl_stats_counters_t        stats_counters;
-  hbl_pkg::hbl_stats_status_t          stats_status;
-  hbl_pkg::hbl_stats_event_t           stats_events;
+  hbl_pkg::hbl_sync_ctrl_t                               sync_ctrl;
+  hbl_pkg::hbl_stats_ctrl_t                              stats_ctrl;
+  logic                                                  snapshot;
+  hbl_pkg::hbl_sync_status_t                             sync_status;
+  hbl_pkg::hbl_sync_event_t                              sync_events;
+  hbl_pkg::hbl_psbd_status_t                             psbd_status;
+  hbl_pkg::hbl_psbd_event_t                              psbd_events;
+  hbl_pkg::hbl_delivery_event_t                          delivery_events;
+  hbl_pkg::hbl_stats_counters_t                          stats_counters;
+  hbl_pkg::hbl_stats_status_t                            stats_status;
+  hbl_pkg::hbl_stats_event_t                             stats_events;
+  logic                                                  tx_force_off;
+  hbl_pkg::hbl_us_ctrl_t                                 us_ctrl;
+  hbl_pkg::hbl_us_profile_t     [ 1:0][MAX_PROFILES-1:0] profiles;
+  logic                                                  active_bank;
+  hbl_pkg::hbl_us_status_t                               us_status;
+  hbl_pkg::hbl_us_event_t                                us_events;
+  hbl_pkg::hbl_us_counters_t                             us_counters;
+  logic                         [ 1:0]                   bank_in_use;
+  hbl_pkg::hbl_tod_ctrl_t                                tod_ctrl;
+  hbl_pkg::hbl_tod_time_t                                tod_now;
+  hbl_pkg::hbl_tod_status_t                              tod_status;
+  logic                                                  tod_capture_event;
 
   hbl_regs #(
       .Cfg(Cfg)
   ) dut (
-      .pclk           (pclk),
-      .presetn        (presetn),
-      .paddr          (paddr),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .clk_line       (clk_line),
-      .rst_line_n     (rst_line_n),
-      .sync_ctrl      (sync_ctrl),
-      .stats_ctrl     (stats_ctrl),
-      .snapshot       (snapshot),
-      .sync_status    (sync_status),
-      .sync_events    (sync_events),
-      .psbd_status    (psbd_status),
-      .psbd_events    (psbd_events),
-      .delivery_events(delivery_events),
-      .stats_counters (stats_counters),
-      .stats_status   (stats_status),
-      .stats_events   (stats_events)
+      .pclk             (pclk),
+      .presetn          (presetn),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .tx_force_off     (tx_force_off),
+      .clk_line         (clk_line),
+      .rst_line_n       (rst_line_n),
+      .sync_ctrl        (sync_ctrl),
+      .stats_ctrl       (stats_ctrl),
+      .snapshot         (snapshot),
+      .sync_status      (sync_status),
+      .sync_events      (sync_events),
+      .psbd_status      (psbd_status),
+      .psbd_events      (psbd_events),
+      .delivery_events  (delivery_events),
+      .stats_counters   (stats_counters),
+      .stats_status     (stats_status),
+      .stats_events     (stats_events),
+      .us_ctrl          (us_ctrl),
+      .profiles         (profiles),
+      .active_bank      (active_bank),
+      .us_status        (us_status),
+      .us_events        (us_events),
+      .us_counters      (us_counters),
+      .bank_in_use      (bank_in_use),
+      .tod_ctrl         (tod_ctrl),
+      .tod_now          (tod_now),
+      .tod_status       (tod_status),
+      .tod_capture_event(tod_capture_event)
   );
 
   // failure reporting
@@ -155,11 +188,73 @@ module tb_regs;
       apb_reset_rise = $time;
     end
 
+  // line clock edges, for the clock-stop force
+
+  longint last_line_edge;
+  longint line_run_start;
+
+  initial begin
+    last_line_edge = 0;
+    line_run_start = 0;
+    forever begin
+      @(posedge clk_line);
+      if ($time - last_line_edge > 4 * line_half) line_run_start = $time;
+      last_line_edge = $time;
+    end
+  end
+
+  // known is set where the force is defined: on within STOP_LIMIT_CYCLES of
+  // the last line edge, off once the clock has run for the release time and
+  // during a line reset; an APB reset leaves it alone
+  task automatic line_stopped_expected(input longint now, output bit known, output bit value);
+    longint settle;
+    longint release_time;
+    known = 1'b0;
+    value = 1'b0;
+    settle = (longint'(STOP_LIMIT_CYCLES) + 4) * longint'(PCLK_PERIOD);
+    release_time = (longint'(RELEASE_CYCLES) + 6) * longint'(PCLK_PERIOD) + longint'(8 * line_half);
+    if (!rst_line_n) begin
+      known = 1'b1;
+    end else if (now - last_line_edge > (longint'(STOP_LIMIT_CYCLES) + 1) * longint'(PCLK_PERIOD)
+                 && now - line_reset_rise > settle) begin
+      known = 1'b1;
+      value = 1'b1;
+    end else if (now - last_line_edge < longint'(2 * line_half) + longint'(PCLK_PERIOD)
+                 && now - line_run_start > release_time
+                 && now - line_reset_rise > release_time) begin
+      known = 1'b1;
+    end
+  endtask
+
+  // the sticky CDC_STATUS.stopped follows the force seen since its last clear
+  longint force_first;
+  longint force_last;
+  longint stopped_clear;
+
+  task automatic stopped_flag_expected(input longint now, output bit known, output bit value);
+    known = 1'b0;
+    value = 1'b0;
+    if (force_first != 0 && now - force_first >= 4 * PCLK_PERIOD) begin
+      known = 1'b1;
+      value = 1'b1;
+    end else if (force_first == 0 && now - stopped_clear >= 2 * PCLK_PERIOD
+                 && stopped_clear - force_last >= 2 * PCLK_PERIOD) begin
+      known = 1'b1;
+    end
+  endtask
+
+  function automatic void clear_stopped_flag();
+    stopped_clear = $time;
+    force_first   = 0;
+  endfunction
+
+
   // status and event stimulus
 
   bit powered;
   int event_percent;
   int status_percent;
+  int bank_percent;
 
   function automatic logic [31:0] random_word();
     return $urandom();
@@ -174,29 +269,54 @@ module tb_regs;
     psbd_status.ponid <= {19'($urandom()), random_word()};
     psbd_status.ponid_known <= 1'($urandom());
     for (int i = 0; i < $bits(counters) / 32; i++) counters[32*i+:32] = random_word();
-    stats_counters  <= counters;
+    stats_counters <= counters;
     stats_status.sf <= 1'($urandom());
     stats_status.sd <= 1'($urandom());
+    us_status <= {16'($urandom()), 2'($urandom())};
+    us_counters <= {
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word()
+    };
+    tod_now <= {16'($urandom()), random_word(), 30'($urandom()), 12'($urandom()), random_word()};
+    tod_status <= {
+      3'($urandom()),
+      16'($urandom()),
+      random_word(),
+      30'($urandom()),
+      12'($urandom()),
+      random_word()
+    };
   endtask
 
   function automatic irq_t event_vector();
     irq_t vector;
-    vector                      = '0;
-    vector[IRQ_SYNC_GAINED]     = sync_events.sync_gained;
-    vector[IRQ_FRAME_LOST]      = sync_events.frame_lost;
-    vector[IRQ_SIGNAL_LOST]     = sync_events.signal_lost;
-    vector[IRQ_PSYNC_MISSED]    = sync_events.psync_missed;
-    vector[IRQ_SFC_HEC_FAIL]    = psbd_events.sfc_hec_fail;
-    vector[IRQ_SFC_JUMP]        = psbd_events.sfc_jump;
-    vector[IRQ_PONID_HEC_FAIL]  = psbd_events.ponid_hec_fail;
-    vector[IRQ_PONID_CHANGE]    = psbd_events.ponid_change;
-    vector[IRQ_FRAME_TRUNCATED] = delivery_events.frame_truncated;
-    vector[IRQ_UNCORRECTABLE]   = delivery_events.uncorrectable;
-    vector[IRQ_SF_SET]          = stats_events.sf_set;
-    vector[IRQ_SF_CLEAR]        = stats_events.sf_clear;
-    vector[IRQ_SD_SET]          = stats_events.sd_set;
-    vector[IRQ_SD_CLEAR]        = stats_events.sd_clear;
-    vector[IRQ_INTERVAL_DONE]   = stats_events.interval_done;
+    vector                         = '0;
+    vector[IRQ_SYNC_GAINED]        = sync_events.sync_gained;
+    vector[IRQ_FRAME_LOST]         = sync_events.frame_lost;
+    vector[IRQ_SIGNAL_LOST]        = sync_events.signal_lost;
+    vector[IRQ_PSYNC_MISSED]       = sync_events.psync_missed;
+    vector[IRQ_SFC_HEC_FAIL]       = psbd_events.sfc_hec_fail;
+    vector[IRQ_SFC_JUMP]           = psbd_events.sfc_jump;
+    vector[IRQ_PONID_HEC_FAIL]     = psbd_events.ponid_hec_fail;
+    vector[IRQ_PONID_CHANGE]       = psbd_events.ponid_change;
+    vector[IRQ_FRAME_TRUNCATED]    = delivery_events.frame_truncated;
+    vector[IRQ_UNCORRECTABLE]      = delivery_events.uncorrectable;
+    vector[IRQ_SF_SET]             = stats_events.sf_set;
+    vector[IRQ_SF_CLEAR]           = stats_events.sf_clear;
+    vector[IRQ_SD_SET]             = stats_events.sd_set;
+    vector[IRQ_SD_CLEAR]           = stats_events.sd_clear;
+    vector[IRQ_INTERVAL_DONE]      = stats_events.interval_done;
+    vector[IRQ_US_REJECT]          = us_events.rejected;
+    vector[IRQ_US_UNDERRUN]        = us_events.underrun;
+    vector[IRQ_US_LENGTH_MISMATCH] = us_events.length_mismatch;
+    vector[IRQ_TOD_CAPTURE]        = tod_capture_event;
     return vector;
   endfunction
 
@@ -221,6 +341,10 @@ module tb_regs;
     stats_events.sd_set             <= vector[IRQ_SD_SET];
     stats_events.sd_clear           <= vector[IRQ_SD_CLEAR];
     stats_events.interval_done      <= vector[IRQ_INTERVAL_DONE];
+    us_events.rejected              <= vector[IRQ_US_REJECT];
+    us_events.underrun              <= vector[IRQ_US_UNDERRUN];
+    us_events.length_mismatch       <= vector[IRQ_US_LENGTH_MISMATCH];
+    tod_capture_event               <= vector[IRQ_TOD_CAPTURE];
     // the frame counts are not interrupts, so toggle them freely
     delivery_events.frame_delivered <= 1'($urandom());
     delivery_events.frame_discarded <= 1'($urandom());
@@ -246,6 +370,7 @@ module tb_regs;
       vector |= pulse_events;
       pulse_events = '0;
       drive_events(vector);
+      if (bank_percent > 0 && $urandom_range(0, 99) < bank_percent) bank_in_use <= 2'($urandom());
       if (!dut.u_line.req && $urandom_range(0, 99) < status_percent) randomize_status();
     end
   end
@@ -269,22 +394,54 @@ module tb_regs;
   bit    m_snapshot_due;
   int    snapshot_pulses;
   bit    m_timeout;
+  hbl_pkg::hbl_us_ctrl_t m_us_ctrl;
+  hbl_pkg::hbl_us_profile_t m_profiles[2][MAX_PROFILES];
+  bit    m_active;
+  logic [47:0] m_tod_incr;
+  logic [47:0] m_set_sec;
+  logic [29:0] m_set_ns;
+  data_t m_step;
+  logic [50:0] m_cap_sfc;
+  logic [4:0] m_tod_due;
+  logic [15:0] m_tod_sec_high;
+  logic [29:0] m_tod_ns;
+  int    tod_pulses[5];
+  int    ignored_bank_writes;
 
   function automatic void model_line_reset();
-    m_sync_ctrl    = SYNC_CTRL_RESET;
-    m_los_ctrl     = LOS_CTRL_RESET;
+    m_sync_ctrl = SYNC_CTRL_RESET;
+    m_los_ctrl = LOS_CTRL_RESET;
     m_ber_interval = BER_INTERVAL_RESET;
-    m_sf_set       = SF_SET_RESET;
-    m_sf_clear     = SF_CLEAR_RESET;
-    m_sd_set       = SD_SET_RESET;
-    m_sd_clear     = SD_CLEAR_RESET;
-    m_irq_enable   = '0;
-    m_irq_status   = '0;
-    m_events_q     = '0;
-    m_sfc_high     = '0;
-    m_ponid_high   = '0;
-    m_ponid_known  = 1'b0;
+    m_sf_set = SF_SET_RESET;
+    m_sf_clear = SF_CLEAR_RESET;
+    m_sd_set = SD_SET_RESET;
+    m_sd_clear = SD_CLEAR_RESET;
+    m_irq_enable = '0;
+    m_irq_status = '0;
+    m_events_q = '0;
+    m_sfc_high = '0;
+    m_ponid_high = '0;
+    m_ponid_known = 1'b0;
     m_snapshot_due = 1'b0;
+    m_us_ctrl = '{
+        enable: 1'b0,
+        eq_delay: '0,
+        response: 20'h550CD,
+        lead: 12'd64,
+        lag: 12'd64,
+        issue_lead: 20'd8192,
+        profile_count: 4'(PROFILES)
+    };
+    foreach (m_profiles[b, p]) m_profiles[b][p] = '0;
+    m_active       = 1'b0;
+    m_tod_incr     = TOD_INCR_RESET;
+    m_set_sec      = '0;
+    m_set_ns       = '0;
+    m_step         = '0;
+    m_cap_sfc      = '0;
+    m_tod_due      = '0;
+    m_tod_sec_high = '0;
+    m_tod_ns       = '0;
     if (m_irq_line) irq_line_change = $time;
     m_irq_line = 1'b0;
   endfunction
@@ -296,21 +453,117 @@ module tb_regs;
     return result;
   endfunction
 
+  function automatic logic [22:0] clip_eq_delay(data_t value);
+    data_t delay;
+    delay = value & 32'h007F_FFFF;
+    return 23'((delay > MAX_EQ_DELAY) ? MAX_EQ_DELAY : delay);
+  endfunction
+
+  function automatic logic [19:0] clip_issue_lead(data_t value);
+    data_t lead;
+    lead = value & 32'h000F_FFFF;
+    return 20'((lead < 32'd4096) ? 32'd4096 : lead);
+  endfunction
+
+  function automatic logic [3:0] clip_count(data_t value);
+    int count;
+    count = int'(value & 32'hF);
+    if (count == 0) count = 1;
+    if (count > int'(PROFILES)) count = int'(PROFILES);
+    return 4'(count);
+  endfunction
+
+  function automatic logic [29:0] clip_ns(data_t value);
+    data_t ns;
+    ns = value & 32'h3FFF_FFFF;
+    return 30'((ns > MAX_NS) ? MAX_NS : ns);
+  endfunction
+
+  function automatic data_t clip_step(data_t value);
+    longint step;
+    step = longint'($signed(value));
+    if (step > longint'(MAX_STEP)) step = longint'(MAX_STEP);
+    if (step < -longint'(MAX_STEP)) step = -longint'(MAX_STEP);
+    return 32'(step);
+  endfunction
+
+  function automatic bit bank_pending();
+    return bank_in_use[!m_active];
+  endfunction
+
+  // the slot and field are bits 7:5 and 4:2 of a profile address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void model_profile_write(addr_t addr, data_t data);
+    logic [2:0] p;
+    int field;
+    p     = addr[7:5];
+    field = int'(addr[4:2]);
+    if (bank_pending()) begin
+      ignored_bank_writes++;
+      return;
+    end
+    case (field)
+      0: m_profiles[!m_active][p].preamble[63:32] = data;
+      1: m_profiles[!m_active][p].preamble[31:0] = data;
+      2: m_profiles[!m_active][p].repeats = data[7:0];
+      3: m_profiles[!m_active][p].delimiter[63:32] = data;
+      default: m_profiles[!m_active][p].delimiter[31:0] = data;
+    endcase
+  endfunction
+
+  function automatic data_t model_profile_read(addr_t addr);
+    logic [2:0] p;
+    hbl_pkg::hbl_us_profile_t entry;
+    p     = addr[7:5];
+    entry = m_profiles[!m_active][p];
+    case (int'(addr[4:2]))
+      0: return entry.preamble[63:32];
+      1: return entry.preamble[31:0];
+      2: return 32'(entry.repeats);
+      3: return entry.delimiter[63:32];
+      default: return entry.delimiter[31:0];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic irq_t model_write(addr_t addr, data_t data);
     irq_t clear;
     clear = '0;
+    if (is_profile_register(Cfg, word_of(addr))) model_profile_write(addr, data);
     case (addr)
-      REG_SYNC_CTRL:    m_sync_ctrl = clip_sync_ctrl(data);
-      REG_LOS_CTRL:     m_los_ctrl = data & 32'hFFFF;
-      REG_BER_INTERVAL: m_ber_interval = data & 32'hFFFF;
-      REG_SF_SET:       m_sf_set = data;
-      REG_SF_CLEAR:     m_sf_clear = data;
-      REG_SD_SET:       m_sd_set = data;
-      REG_SD_CLEAR:     m_sd_clear = data;
-      REG_IRQ_ENABLE:   m_irq_enable = data[IRQ_BITS-1:0];
-      REG_IRQ_STATUS:   clear = data[IRQ_BITS-1:0];
-      REG_SNAPSHOT:     m_snapshot_due = data[0];
-      default:          ;
+      REG_SYNC_CTRL:      m_sync_ctrl = clip_sync_ctrl(data);
+      REG_LOS_CTRL:       m_los_ctrl = data & 32'hFFFF;
+      REG_BER_INTERVAL:   m_ber_interval = data & 32'hFFFF;
+      REG_SF_SET:         m_sf_set = data;
+      REG_SF_CLEAR:       m_sf_clear = data;
+      REG_SD_SET:         m_sd_set = data;
+      REG_SD_CLEAR:       m_sd_clear = data;
+      REG_IRQ_ENABLE:     m_irq_enable = data[IRQ_BITS-1:0];
+      REG_IRQ_STATUS:     clear = data[IRQ_BITS-1:0];
+      REG_SNAPSHOT:       m_snapshot_due = data[0];
+      REG_US_CTRL:        m_us_ctrl.enable = data[0];
+      REG_EQ_DELAY:       m_us_ctrl.eq_delay = clip_eq_delay(data);
+      REG_RESPONSE_TIME:  m_us_ctrl.response = data[19:0];
+      REG_LASER_CTRL: begin
+        m_us_ctrl.lead = data[11:0];
+        m_us_ctrl.lag  = data[27:16];
+      end
+      REG_ISSUE_LEAD:     m_us_ctrl.issue_lead = clip_issue_lead(data);
+      REG_PROFILE_COUNT:  m_us_ctrl.profile_count = clip_count(data);
+      REG_PROFILE_BANK: begin
+        if (data[8] && bank_pending()) ignored_bank_writes++;
+        else if (data[8]) m_active = !m_active;
+      end
+      REG_TOD_CTRL:       m_tod_due = {data[4:2], data[1] && !data[0], data[0]};
+      REG_TOD_INCR_LO:    m_tod_incr[31:0] = data;
+      REG_TOD_INCR_HI:    m_tod_incr[47:32] = data[15:0];
+      REG_TOD_SET_SEC_LO: m_set_sec[31:0] = data;
+      REG_TOD_SET_SEC_HI: m_set_sec[47:32] = data[15:0];
+      REG_TOD_SET_NS:     m_set_ns = clip_ns(data);
+      REG_TOD_STEP:       m_step = clip_step(data);
+      REG_TOD_CAP_SFC_LO: m_cap_sfc[31:0] = data;
+      REG_TOD_CAP_SFC_HI: m_cap_sfc[50:32] = data[18:0];
+      default:            ;
     endcase
     return clear;
   endfunction
@@ -353,7 +606,44 @@ module tb_regs;
       REG_PONID_HEC_FAILS: value = stats_counters.ponid_hec_fails;
       REG_SFC_JUMPS: value = stats_counters.sfc_jumps;
       REG_BER_LAST: value = stats_counters.ber_last;
-      default: value = '0;
+      REG_US_SENT: value = us_counters.sent;
+      REG_US_UNDERRUN: value = us_counters.underrun;
+      REG_US_ABANDONED: value = us_counters.abandoned;
+      REG_US_LATE: value = us_counters.late;
+      REG_US_OVERLAP: value = us_counters.overlap;
+      REG_US_BAD_FRAME: value = us_counters.bad_frame;
+      REG_US_BAD_PROFILE: value = us_counters.bad_profile;
+      REG_US_FLUSHED: value = us_counters.flushed;
+      REG_US_LENGTH_MISMATCH: value = us_counters.length_mismatch;
+      REG_US_CTRL: value = 32'(m_us_ctrl.enable);
+      REG_EQ_DELAY: value = 32'(m_us_ctrl.eq_delay);
+      REG_RESPONSE_TIME: value = 32'(m_us_ctrl.response);
+      REG_LASER_CTRL: value = {4'd0, m_us_ctrl.lag, 4'd0, m_us_ctrl.lead};
+      REG_ISSUE_LEAD: value = 32'(m_us_ctrl.issue_lead);
+      REG_PROFILE_COUNT: value = 32'(m_us_ctrl.profile_count);
+      REG_US_STATUS: value = 32'(us_status.queued);
+      REG_PROFILE_BANK: value = {30'd0, bank_pending(), m_active};
+      REG_TOD_SEC_LO: begin
+        value          = tod_now.sec[31:0];
+        m_tod_sec_high = tod_now.sec[47:32];
+        m_tod_ns       = tod_now.ns;
+      end
+      REG_TOD_SEC_HI: value = 32'(m_tod_sec_high);
+      REG_TOD_NS: value = 32'(m_tod_ns);
+      REG_TOD_INCR_LO: value = m_tod_incr[31:0];
+      REG_TOD_INCR_HI: value = 32'(m_tod_incr[47:32]);
+      REG_TOD_SET_SEC_LO: value = m_set_sec[31:0];
+      REG_TOD_SET_SEC_HI: value = 32'(m_set_sec[47:32]);
+      REG_TOD_SET_NS: value = 32'(m_set_ns);
+      REG_TOD_STEP: value = m_step;
+      REG_TOD_CAP_SFC_LO: value = m_cap_sfc[31:0];
+      REG_TOD_CAP_SFC_HI: value = 32'(m_cap_sfc[50:32]);
+      REG_TOD_CAP_STATUS: value = {29'd0, tod_status.missed, tod_status.done, tod_status.armed};
+      REG_TOD_CAP_SEC_LO: value = tod_status.captured.sec[31:0];
+      REG_TOD_CAP_SEC_HI: value = 32'(tod_status.captured.sec[47:32]);
+      REG_TOD_CAP_NS: value = 32'(tod_status.captured.ns);
+      REG_TOD_CAP_FRAC: value = tod_status.captured.frac[43:12];
+      default: value = is_profile_register(Cfg, word_of(addr)) ? model_profile_read(addr) : '0;
     endcase
     return value;
   endfunction
@@ -410,6 +700,35 @@ module tb_regs;
     return clear;
   endfunction
 
+  task automatic check_upstream();
+    if (us_ctrl !== m_us_ctrl) fail("us_ctrl differs from the model");
+    if (active_bank !== m_active) fail("active_bank differs from the model");
+    for (int b = 0; b < 2; b++) begin
+      for (int p = 0; p < MAX_PROFILES; p++) begin
+        hbl_pkg::hbl_us_profile_t expected;
+        expected = (p < PROFILES) ? m_profiles[b][p] : '0;
+        if (profiles[b][p] !== expected) fail($sformatf("profile %0d of bank %0d differs", p, b));
+      end
+    end
+  endtask
+
+  task automatic check_tod();
+    logic [4:0] pulses;
+    pulses = {
+      tod_ctrl.cmd_disarm, tod_ctrl.cmd_arm, tod_ctrl.cmd_rate, tod_ctrl.cmd_step, tod_ctrl.cmd_set
+    };
+    if (pulses !== m_tod_due) begin
+      fail($sformatf("time-of-day commands 0x%0h, model 0x%0h", pulses, m_tod_due));
+    end
+    for (int i = 0; i < 5; i++) if (pulses[i]) tod_pulses[i]++;
+    m_tod_due = '0;
+    if (tod_ctrl.incr !== m_tod_incr || tod_ctrl.set_sec !== m_set_sec
+        || tod_ctrl.set_ns !== m_set_ns || tod_ctrl.step !== m_step
+        || tod_ctrl.capture_sfc !== m_cap_sfc) begin
+      fail("staged time-of-day values differ from the model");
+    end
+  endtask
+
   // line-domain monitor; it samples every signal before the clock edge
   initial
     forever begin
@@ -436,6 +755,8 @@ module tb_regs;
         if (snapshot !== m_snapshot_due) fail("snapshot pulse differs from the model");
         if (snapshot) snapshot_pulses++;
         m_snapshot_due = 1'b0;
+        check_upstream();
+        check_tod();
 
         if (dut.u_line.access_valid) begin
           clear = apply_strobe(dut.u_line.access.write, addr_of(dut.u_line.access.word),
@@ -462,6 +783,30 @@ module tb_regs;
                  && $time - line_reset_rise > 4 * PCLK_PERIOD
                  && $time - apb_reset_rise > 4 * PCLK_PERIOD) begin
         if (irq !== m_irq_line) fail("irq differs from the model");
+      end
+    end
+
+  // clock-stop force checks in the APB domain
+
+  initial
+    forever begin
+      bit known;
+      bit value;
+      @(posedge pclk);
+      if (powered && presetn && tx_force_off) begin
+        if (force_first == 0) force_first = $time;
+        force_last = $time;
+      end
+      if (powered) begin
+        line_stopped_expected($time, known, value);
+        if (known && tx_force_off !== value) begin
+          fail($sformatf(
+               "tx_force_off %0b, expected %0b (last line edge at %0t)",
+               tx_force_off,
+               value,
+               last_line_edge
+               ));
+        end
       end
     end
 
@@ -581,7 +926,7 @@ module tb_regs;
     int      cycles;
 
     id            = next_id++;
-    line_register = is_line_register(word_of(addr));
+    line_register = is_line_register(Cfg, word_of(addr));
     apb_register  = is_apb_register(word_of(addr));
     strobe_ok     = !write || strb == 4'hF;
     start         = $time;
@@ -621,14 +966,23 @@ module tb_regs;
           REG_ID: if (rdata != ID_VALUE) fail("ID");
           REG_BUILD: if (rdata != BUILD_EXPECTED) fail($sformatf("BUILD 0x%08h", rdata));
           default: begin
-            if (rdata[31:3] != 0) fail("CDC_STATUS unused bits");
+            bit stopped_known;
+            bit stopped_value;
+            if (rdata[31:5] != 0) fail("CDC_STATUS unused bits");
+            line_stopped_expected(start, stopped_known, stopped_value);
+            if (stopped_known && rdata[CDC_LINE_STOPPED_BIT] != stopped_value)
+              fail($sformatf("CDC_STATUS.line_stopped %0d", rdata[CDC_LINE_STOPPED_BIT]));
+            stopped_flag_expected(start, stopped_known, stopped_value);
+            if (stopped_known && rdata[CDC_STOPPED_BIT] != stopped_value)
+              fail($sformatf("CDC_STATUS.stopped %0d", rdata[CDC_STOPPED_BIT]));
             if (rdata[CDC_TIMEOUT_BIT] != m_timeout) fail("CDC_STATUS.timeout");
             if (!rst_line_n && !rdata[CDC_LINE_RESET_BIT]) fail("CDC_STATUS.line_reset low");
             if (line_quiet(start) && rdata[CDC_LINE_RESET_BIT]) fail("CDC_STATUS.line_reset high");
           end
         endcase
-      end else if (addr == REG_CDC_STATUS && data[CDC_TIMEOUT_BIT]) begin
-        m_timeout = 1'b0;
+      end else if (addr == REG_CDC_STATUS) begin
+        if (data[CDC_TIMEOUT_BIT]) m_timeout = 1'b0;
+        if (data[CDC_STOPPED_BIT]) clear_stopped_flag();
       end
       return;
     end
@@ -701,15 +1055,57 @@ module tb_regs;
       REG_SFC_HEC_FAILS,
       REG_PONID_HEC_FAILS,
       REG_SFC_JUMPS,
-      REG_BER_LAST
+      REG_BER_LAST,
+      REG_US_SENT,
+      REG_US_UNDERRUN,
+      REG_US_ABANDONED,
+      REG_US_LATE,
+      REG_US_OVERLAP,
+      REG_US_BAD_FRAME,
+      REG_US_BAD_PROFILE,
+      REG_US_FLUSHED,
+      REG_US_LENGTH_MISMATCH,
+      REG_US_CTRL,
+      REG_EQ_DELAY,
+      REG_RESPONSE_TIME,
+      REG_LASER_CTRL,
+      REG_ISSUE_LEAD,
+      REG_PROFILE_COUNT,
+      REG_US_STATUS,
+      REG_PROFILE_BANK,
+      REG_TOD_CTRL,
+      REG_TOD_SEC_LO,
+      REG_TOD_SEC_HI,
+      REG_TOD_NS,
+      REG_TOD_INCR_LO,
+      REG_TOD_INCR_HI,
+      REG_TOD_SET_SEC_LO,
+      REG_TOD_SET_SEC_HI,
+      REG_TOD_SET_NS,
+      REG_TOD_STEP,
+      REG_TOD_CAP_SFC_LO,
+      REG_TOD_CAP_SFC_HI,
+      REG_TOD_CAP_STATUS,
+      REG_TOD_CAP_SEC_LO,
+      REG_TOD_CAP_SEC_HI,
+      REG_TOD_CAP_NS,
+      REG_TOD_CAP_FRAC
   };
+
+  initial begin
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int field = 0; field < 5; field++) begin
+        line_addresses.push_back(REG_PROFILE_BASE + addr_t'(32 * p + 4 * field));
+      end
+    end
+  end
 
   function automatic addr_t unmapped_address();
     addr_t addr;
     do
     addr = 12'($urandom());
     while (is_line_register(
-        word_of(addr)
+        Cfg, word_of(addr)
     ) || is_apb_register(
         word_of(addr)
     ));
@@ -781,6 +1177,7 @@ module tb_regs;
     m_timeout = 1'b0;
     #(duration);
     presetn = 1'b1;
+    clear_stopped_flag();
   endtask
 
   // phases
@@ -799,6 +1196,30 @@ module tb_regs;
     read_check(REG_SNAPSHOT, 0);
     read_check(REG_ID, ID_VALUE);
     read_check(REG_BUILD, BUILD_EXPECTED);
+    read_check(REG_US_CTRL, 0);
+    read_check(REG_EQ_DELAY, 0);
+    read_check(REG_RESPONSE_TIME, 32'h0005_50CD);
+    read_check(REG_LASER_CTRL, 32'h0040_0040);
+    read_check(REG_ISSUE_LEAD, 32'h0000_2000);
+    read_check(REG_PROFILE_COUNT, 32'(PROFILES));
+    read_check(REG_TOD_CTRL, 0);
+    read_check(REG_TOD_SEC_HI, 0);
+    read_check(REG_TOD_NS, 0);
+    read_check(REG_TOD_INCR_LO, TOD_INCR_RESET[31:0]);
+    read_check(REG_TOD_INCR_HI, 32'(TOD_INCR_RESET[47:32]));
+    read_check(REG_TOD_SET_SEC_LO, 0);
+    read_check(REG_TOD_SET_SEC_HI, 0);
+    read_check(REG_TOD_SET_NS, 0);
+    read_check(REG_TOD_STEP, 0);
+    read_check(REG_TOD_CAP_SFC_LO, 0);
+    read_check(REG_TOD_CAP_SFC_HI, 0);
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int field = 0; field < 5; field++) begin
+        read_check(REG_PROFILE_BASE + addr_t'(32 * p + 4 * field), 0);
+      end
+    end
+    access (1'b0, REG_PROFILE_BANK, '0);
+    if (last_rdata[BANK_ACTIVE_BIT] != 1'b0 || last_rdata[31:2] != 0) fail("PROFILE_BANK reset");
   endtask
 
   task automatic directed_fields();
@@ -822,7 +1243,14 @@ module tb_regs;
     access (1'b1, REG_CDC_STATUS, 32'hFFFF_FFFF, 4'hE);
     access (1'b0, 12'h00C, '0);
     access (1'b0, 12'h10C, '0);
-    access (1'b0, 12'h1AC, '0);
+    access (1'b0, 12'h1D0, '0);
+    access (1'b0, 12'h220, '0);
+    access (1'b0, 12'h344, '0);
+    access (1'b0, 12'h414, '0);
+    access (1'b1, 12'h41C, 32'hFFFF_FFFF);
+    access (1'b0, REG_PROFILE_BASE + 12'(32 * PROFILES), '0);
+    access (1'b1, REG_PROFILE_BASE + 12'(32 * PROFILES) + 12'h10, 32'h1);
+    if (last_result != RESULT_ERROR) fail("profile above the build's count answered");
     access (1'b0, 12'hFFC, '0);
     // snapshot pulses
     snapshot_pulses = 0;
@@ -836,6 +1264,189 @@ module tb_regs;
     access (1'b0, REG_SFC_HI, '0);
     access (1'b0, REG_PONID_LO, '0);
     access (1'b0, REG_PONID_HI, '0);
+  endtask
+
+  task automatic clamp_check(addr_t addr, data_t value, data_t expected);
+    access (1'b1, addr, value);
+    read_check(addr, expected);
+  endtask
+
+  task automatic directed_upstream();
+    data_t pattern;
+    int    pulses_before[5];
+    // clamps and unused bits
+    clamp_check(REG_US_CTRL, 32'hFFFF_FFFF, 32'h1);
+    clamp_check(REG_US_CTRL, 32'hFFFF_FFFE, 32'h0);
+    clamp_check(REG_EQ_DELAY, 32'hFFFF_FFFF, MAX_EQ_DELAY);
+    clamp_check(REG_EQ_DELAY, MAX_EQ_DELAY + 1, MAX_EQ_DELAY);
+    clamp_check(REG_EQ_DELAY, MAX_EQ_DELAY, MAX_EQ_DELAY);
+    clamp_check(REG_EQ_DELAY, 32'd12345, (MAX_EQ_DELAY < 12345) ? MAX_EQ_DELAY : 32'd12345);
+    clamp_check(REG_RESPONSE_TIME, 32'hFFFF_FFFF, 32'h000F_FFFF);
+    clamp_check(REG_LASER_CTRL, 32'hFFFF_FFFF, 32'h0FFF_0FFF);
+    clamp_check(REG_LASER_CTRL, 32'h0123_4567, 32'h0123_0567);
+    clamp_check(REG_ISSUE_LEAD, 32'h0, 32'd4096);
+    clamp_check(REG_ISSUE_LEAD, 32'd4095, 32'd4096);
+    clamp_check(REG_ISSUE_LEAD, 32'd4097, 32'd4097);
+    clamp_check(REG_ISSUE_LEAD, 32'hFFFF_FFFF, 32'h000F_FFFF);
+    for (int count = 0; count < 16; count++) begin
+      clamp_check(REG_PROFILE_COUNT, 32'hFFFF_FFF0 | 32'(count),
+                  (count == 0) ? 32'd1 : (count > int'(PROFILES)) ? 32'(PROFILES) : 32'(count));
+    end
+    clamp_check(REG_TOD_SET_NS, MAX_NS, MAX_NS);
+    clamp_check(REG_TOD_SET_NS, MAX_NS + 1, MAX_NS);
+    clamp_check(REG_TOD_SET_NS, 32'hFFFF_FFFF, MAX_NS);
+    clamp_check(REG_TOD_SET_NS, 32'd12345, 32'd12345);
+    clamp_check(REG_TOD_STEP, MAX_STEP, MAX_STEP);
+    clamp_check(REG_TOD_STEP, MAX_STEP + 1, MAX_STEP);
+    clamp_check(REG_TOD_STEP, MAX_NS, MAX_STEP);
+    clamp_check(REG_TOD_STEP, 32'h7FFF_FFFF, MAX_STEP);
+    clamp_check(REG_TOD_STEP, -MAX_STEP, -MAX_STEP);
+    clamp_check(REG_TOD_STEP, -MAX_STEP - 1, -MAX_STEP);
+    clamp_check(REG_TOD_STEP, 32'h8000_0000, -MAX_STEP);
+    clamp_check(REG_TOD_STEP, 32'hFFFF_FFFB, 32'hFFFF_FFFB);
+    clamp_check(REG_TOD_INCR_LO, 32'hDEAD_BEEF, 32'hDEAD_BEEF);
+    clamp_check(REG_TOD_INCR_HI, 32'hFFFF_1234, 32'h0000_1234);
+    clamp_check(REG_TOD_SET_SEC_LO, 32'hCAFE_F00D, 32'hCAFE_F00D);
+    clamp_check(REG_TOD_SET_SEC_HI, 32'hFFFF_ABCD, 32'h0000_ABCD);
+    clamp_check(REG_TOD_CAP_SFC_LO, 32'h1234_5678, 32'h1234_5678);
+    clamp_check(REG_TOD_CAP_SFC_HI, 32'hFFFF_FFFF, 32'h0007_FFFF);
+    // read-only registers ignore writes
+    access (1'b1, REG_US_STATUS, 32'hFFFF_FFFF);
+    access (1'b1, REG_TOD_CAP_STATUS, 32'hFFFF_FFFF);
+    access (1'b1, REG_TOD_SEC_LO, 32'hFFFF_FFFF);
+    access (1'b1, REG_US_SENT, 32'hFFFF_FFFF);
+
+    // command pulses: one per written bit, and set wins over step
+    foreach (tod_pulses[i]) pulses_before[i] = tod_pulses[i];
+    for (int bits = 0; bits < 32; bits++) begin
+      access (1'b1, REG_TOD_CTRL, 32'hFFFF_FFE0 | 32'(bits));
+      idle(2);
+    end
+    read_check(REG_TOD_CTRL, 0);
+    idle(4);
+    for (int i = 0; i < 5; i++) begin
+      if (tod_pulses[i] - pulses_before[i] != ((i == 1) ? 8 : 16)) begin
+        fail($sformatf(
+             "time-of-day command %0d pulsed %0d times", i, tod_pulses[i] - pulses_before[i]));
+      end
+    end
+
+    // split time read
+    access (1'b0, REG_TOD_SEC_LO, '0);
+    access (1'b0, REG_TOD_SEC_HI, '0);
+    access (1'b0, REG_TOD_NS, '0);
+
+    // profile table: fill the shadow bank, commit, and see it swap
+    bank_in_use = 2'b00;
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int field = 0; field < 5; field++) begin
+        pattern = {8'(p), 8'(field), 16'hA5C3};
+        access (1'b1, REG_PROFILE_BASE + addr_t'(32 * p + 4 * field), pattern);
+        read_check(REG_PROFILE_BASE + addr_t'(32 * p + 4 * field), (field == 2) ? 32'hC3 : pattern);
+      end
+    end
+    access (1'b1, REG_PROFILE_BANK, 32'hFFFF_FEFF);
+    read_check(REG_PROFILE_BANK, 32'h0);
+    access (1'b1, REG_PROFILE_BANK, 32'h100);
+    read_check(REG_PROFILE_BANK, 32'h1);
+    read_check(REG_PROFILE_BASE, 32'h0);
+
+    // a grant on the shadow bank freezes it and the commit
+    bank_in_use = 2'b01;
+    read_check(REG_PROFILE_BANK, 32'h3);
+    access (1'b1, REG_PROFILE_BASE, 32'h1234_5678);
+    read_check(REG_PROFILE_BASE, 32'h0);
+    access (1'b1, REG_PROFILE_BANK, 32'h100);
+    read_check(REG_PROFILE_BANK, 32'h3);
+    // a grant on the active bank does not
+    bank_in_use = 2'b10;
+    read_check(REG_PROFILE_BANK, 32'h1);
+    access (1'b1, REG_PROFILE_BASE + 12'h8, 32'h1FF);
+    read_check(REG_PROFILE_BASE + 12'h8, 32'hFF);
+    access (1'b1, REG_PROFILE_BANK, 32'h100);
+    read_check(REG_PROFILE_BANK, 32'h2);
+    read_check(REG_PROFILE_BASE, {8'd0, 8'd0, 16'hA5C3});
+    bank_in_use = 2'b00;
+    access (1'b1, REG_PROFILE_BANK, 32'h100);
+    read_check(REG_PROFILE_BANK, 32'h1);
+    if (ignored_bank_writes < 2) fail("pending rule not exercised");
+
+    // the new events, one at a time
+    access (1'b1, REG_IRQ_STATUS, 32'(IRQ_ALL));
+    for (int i = IRQ_US_REJECT; i <= IRQ_TOD_CAPTURE; i++) begin
+      access (1'b1, REG_IRQ_ENABLE, 32'h1 << i);
+      pulse_events[i] = 1'b1;
+      settle_irq();
+      read_check(REG_IRQ_STATUS, 32'h1 << i);
+      if (irq !== 1'b1) fail($sformatf("irq did not follow event %0d", i));
+      access (1'b1, REG_IRQ_STATUS, 32'h1 << i);
+      settle_irq();
+      if (irq !== 1'b0) fail($sformatf("irq did not fall after clearing event %0d", i));
+    end
+    access (1'b1, REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // the line clock stops and restarts while the APB side watches
+  task automatic clock_stop_phase(int count);
+    longint rise;
+    longint restart;
+    longint fall;
+    for (int i = 0; i < count; i++) begin
+      idle(50);
+      if (tx_force_off !== 1'b0) fail("tx_force_off high with the line clock running");
+      // a short stop is not a stopped clock
+      line_stopped = 1'b1;
+      idle(8);
+      line_stopped = 1'b0;
+      idle(40);
+      if (tx_force_off !== 1'b0) fail("tx_force_off after a short stop");
+
+      line_stopped = 1'b1;
+      rise = 0;
+      for (int wait_cycles = 0; wait_cycles < 100 && rise == 0; wait_cycles++) begin
+        @(posedge pclk);
+        if (tx_force_off) rise = $time;
+      end
+      if (rise == 0) fail("tx_force_off not set with the line clock stopped");
+      if (rise - last_line_edge > longint'(STOP_LIMIT_CYCLES) * PCLK_PERIOD) begin
+        fail($sformatf("tx_force_off set %0t after the last line edge", rise - last_line_edge));
+      end
+      access (1'b0, REG_CDC_STATUS, '0);
+      if (!last_rdata[CDC_LINE_STOPPED_BIT]) fail("CDC_STATUS.line_stopped not set");
+      if (!last_rdata[CDC_STOPPED_BIT]) fail("CDC_STATUS.stopped not set");
+      // a clear during the stop does not hold, and an APB reset keeps the force
+      access (1'b1, REG_CDC_STATUS, 32'h1 << CDC_STOPPED_BIT);
+      idle(2);
+      access (1'b0, REG_CDC_STATUS, '0);
+      if (!last_rdata[CDC_STOPPED_BIT]) fail("CDC_STATUS.stopped cleared during the stop");
+      if (i % 2 == 1) begin
+        pulse_apb_reset(20_000);
+        apb_abort = 1'b0;
+        if (tx_force_off !== 1'b1) fail("an APB reset lifted the clock-stop force");
+        idle(4);
+      end
+      idle($urandom_range(0, 100));
+
+      line_stopped = 1'b0;
+      @(posedge clk_line);
+      restart = $time;
+      fall = 0;
+      for (int wait_cycles = 0; wait_cycles < 300 && fall == 0; wait_cycles++) begin
+        @(posedge pclk);
+        if (!tx_force_off) fall = $time;
+      end
+      if (fall == 0) fail("tx_force_off not released with the line clock running");
+      if (fall - restart < longint'(RELEASE_CYCLES) * PCLK_PERIOD) begin
+        fail($sformatf("tx_force_off released %0t after the restart", fall - restart));
+      end
+      access (1'b0, REG_CDC_STATUS, '0);
+      if (last_rdata[CDC_LINE_STOPPED_BIT]) fail("CDC_STATUS.line_stopped still set");
+      if (!last_rdata[CDC_STOPPED_BIT]) fail("CDC_STATUS.stopped not kept");
+      access (1'b1, REG_CDC_STATUS, 32'h1 << CDC_STOPPED_BIT);
+      access (1'b0, REG_CDC_STATUS, '0);
+      if (last_rdata[CDC_STOPPED_BIT]) fail("CDC_STATUS.stopped not cleared");
+      if (!last_rdata[CDC_PENDING_BIT]) random_access();
+    end
   endtask
 
   task automatic random_phase(int count);
@@ -1032,18 +1643,25 @@ module tb_regs;
     presetn      = 1'b1;
     line_reset_n = 1'b1;
     #(3 * PCLK_PERIOD);
-    presetn         = 1'b0;
-    line_reset_n    = 1'b0;
-    line_stopped    = 1'b0;
-    psel            = 1'b0;
-    penable         = 1'b0;
-    pwrite          = 1'b0;
-    paddr           = '0;
-    pwdata          = '0;
-    pstrb           = '0;
-    apb_abort       = 1'b0;
-    event_percent   = 0;
-    status_percent  = 0;
+    presetn             = 1'b0;
+    line_reset_n        = 1'b0;
+    line_stopped        = 1'b0;
+    psel                = 1'b0;
+    penable             = 1'b0;
+    pwrite              = 1'b0;
+    paddr               = '0;
+    pwdata              = '0;
+    pstrb               = '0;
+    apb_abort           = 1'b0;
+    event_percent       = 0;
+    status_percent      = 0;
+    bank_percent        = 0;
+    bank_in_use         = '0;
+    ignored_bank_writes = 0;
+    force_first         = 0;
+    force_last          = 0;
+    stopped_clear       = 0;
+    foreach (tod_pulses[i]) tod_pulses[i] = 0;
     forced_events   = '0;
     pulse_events    = '0;
     powered         = 1'b0;
@@ -1067,11 +1685,13 @@ module tb_regs;
 
     check_reset_values();
     directed_fields();
+    directed_upstream();
 
     foreach (HALVES[r]) begin
       set_line_clock(HALVES[r]);
       event_percent  = 5;
       status_percent = 20;
+      bank_percent   = 5;
       random_phase(300);
       line_reset_phase(25);
       apb_reset_phase(25, HALVES[r] > 12_500 ? EXPECT_ANY : EXPECT_OK);
@@ -1080,8 +1700,10 @@ module tb_regs;
 
     set_line_clock(HALF_155);
     stopped_clock_phase();
+    clock_stop_phase(5);
     set_line_clock(HALF_311);
     stopped_clock_phase();
+    clock_stop_phase(5);
 
     $display("%0d accesses: %0d ok, %0d error, %0d aborted, %0d timed out, %0d applied", next_id,
              count_ok, count_error, count_aborted, count_timeout, strobes);
