@@ -25,9 +25,23 @@ hbl_rs_encoder.sv
 hbl_ds_delivery.sv
 hbl_ds_stats.sv
 
-// registers
+// upstream
+hbl_us_timebase.sv
+hbl_us_frame_table.sv
+hbl_us_counters.sv
+hbl_us_responses.sv
+hbl_us_grant_sched.sv
+hbl_us_payload.sv
+hbl_us_burst_gen.sv
+hbl_us_tx_output.sv
+hbl_us_burst_builder.sv
+
+// time of day
 hbl_tod.sv
+
+// registers
 hbl_regs_apb.sv
+hbl_regs_profiles.sv
 hbl_regs_line.sv
 hbl_regs.sv
 

@@ -7,52 +7,52 @@ module hbl_onu_phy #(
     localparam int unsigned US_LANES = US_W / 32
 ) (
     // line domain
-    input  logic                   clk_line,
-    input  logic                   rst_line_n,
-    output logic                   line_active,
+    input  logic                                  clk_line,
+    input  logic                                  rst_line_n,
+    output logic                                  line_active,
     // SerDes receive
-    input  logic [          W-1:0] rx_data,
-    input  logic                   rx_sd,
-    output logic                   rx_slip,
+    input  logic                   [       W-1:0] rx_data,
+    input  logic                                  rx_sd,
+    output logic                                  rx_slip,
     // SerDes transmit
-    output logic [          W-1:0] tx_data,
-    output logic [          W-1:0] tx_en,
-    input  logic                   tx_strobe,
+    output logic                   [       W-1:0] tx_data,
+    output logic                   [       W-1:0] tx_en,
+    input  logic                                  tx_strobe,
     // downstream XGTC frame
-    output logic                   m_axis_tvalid,
-    output logic [          W-1:0] m_axis_tdata,
-    output logic                   m_axis_tlast,
-    output hbl_pkg::hbl_ds_tuser_t m_axis_tuser,
+    output logic                                  m_axis_tvalid,
+    output logic                   [       W-1:0] m_axis_tdata,
+    output logic                                  m_axis_tlast,
+    output hbl_pkg::hbl_ds_tuser_t                m_axis_tuser,
     // upstream grants
-    input  logic                   grant_req_valid,
-    output logic                   grant_req_ready,
-    input  grant_req_t             grant_req,
-    output logic                   grant_rsp_valid,
-    output grant_rsp_t             grant_rsp,
+    input  logic                                  grant_req_valid,
+    output logic                                  grant_req_ready,
+    input  grant_req_t                            grant_req,
+    output logic                                  grant_rsp_valid,
+    output grant_rsp_t                            grant_rsp,
     // upstream payload
-    input  logic                   s_axis_tvalid,
-    output logic                   s_axis_tready,
-    input  logic [       US_W-1:0] s_axis_tdata,
-    input  logic [   US_LANES-1:0] s_axis_tkeep,
-    input  logic                   s_axis_tlast,
+    input  logic                                  s_axis_tvalid,
+    output logic                                  s_axis_tready,
+    input  logic                   [    US_W-1:0] s_axis_tdata,
+    input  logic                   [US_LANES-1:0] s_axis_tkeep,
+    input  logic                                  s_axis_tlast,
     // time of day
-    output logic                   pps,
-    output logic [           47:0] tod_sec,
-    output logic [           29:0] tod_ns,
+    output logic                                  pps,
+    output logic                   [        47:0] tod_sec,
+    output logic                   [        29:0] tod_ns,
     // APB4
-    input  logic                   pclk,
-    input  logic                   presetn,
-    input  logic [           11:0] paddr,
-    input  logic                   psel,
-    input  logic                   penable,
-    input  logic                   pwrite,
-    input  logic [           31:0] pwdata,
-    input  logic [            3:0] pstrb,
-    input  logic [            2:0] pprot,
-    output logic [           31:0] prdata,
-    output logic                   pready,
-    output logic                   pslverr,
-    output logic                   irq
+    input  logic                                  pclk,
+    input  logic                                  presetn,
+    input  logic                   [        11:0] paddr,
+    input  logic                                  psel,
+    input  logic                                  penable,
+    input  logic                                  pwrite,
+    input  logic                   [        31:0] pwdata,
+    input  logic                   [         3:0] pstrb,
+    input  logic                   [         2:0] pprot,
+    output logic                   [        31:0] prdata,
+    output logic                                  pready,
+    output logic                                  pslverr,
+    output logic                                  irq
 );
 
   // line reset
@@ -75,47 +75,87 @@ module hbl_onu_phy #(
 
   // registers
 
-  hbl_pkg::hbl_sync_ctrl_t      sync_ctrl;
-  hbl_pkg::hbl_stats_ctrl_t     stats_ctrl;
-  logic                         snapshot;
-  hbl_pkg::hbl_sync_status_t    sync_status;
-  hbl_pkg::hbl_sync_event_t     sync_events;
-  hbl_pkg::hbl_psbd_status_t    psbd_status;
-  hbl_pkg::hbl_psbd_event_t     psbd_events;
-  hbl_pkg::hbl_delivery_event_t delivery_events;
-  hbl_pkg::hbl_stats_counters_t stats_counters;
-  hbl_pkg::hbl_stats_status_t   stats_status;
-  hbl_pkg::hbl_stats_event_t    stats_events;
+  logic                                                          tx_force_off;
+  hbl_pkg::hbl_sync_ctrl_t                                       sync_ctrl;
+  hbl_pkg::hbl_stats_ctrl_t                                      stats_ctrl;
+  logic                                                          snapshot;
+  hbl_pkg::hbl_sync_status_t                                     sync_status;
+  hbl_pkg::hbl_sync_event_t                                      sync_events;
+  hbl_pkg::hbl_psbd_status_t                                     psbd_status;
+  hbl_pkg::hbl_psbd_event_t                                      psbd_events;
+  hbl_pkg::hbl_delivery_event_t                                  delivery_events;
+  hbl_pkg::hbl_stats_counters_t                                  stats_counters;
+  hbl_pkg::hbl_stats_status_t                                    stats_status;
+  hbl_pkg::hbl_stats_event_t                                     stats_events;
+  hbl_pkg::hbl_us_ctrl_t                                         us_ctrl;
+  hbl_pkg::hbl_us_profile_t     [1:0][hbl_pkg::MAX_PROFILES-1:0] profiles;
+  logic                                                          active_bank;
+  hbl_pkg::hbl_us_status_t                                       us_status;
+  hbl_pkg::hbl_us_event_t                                        us_events;
+  hbl_pkg::hbl_us_counters_t                                     us_counters;
+  logic                         [1:0]                            bank_in_use;
+  hbl_pkg::hbl_tod_ctrl_t                                        tod_ctrl;
+  hbl_pkg::hbl_tod_time_t                                        tod_now;
+  hbl_pkg::hbl_tod_status_t                                      tod_status;
+  logic                                                          tod_capture_event;
 
   hbl_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .pclk           (pclk),
-      .presetn        (presetn),
-      .paddr          (paddr),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .clk_line       (clk_line),
-      .rst_line_n     (line_rst_n),
-      .sync_ctrl      (sync_ctrl),
-      .stats_ctrl     (stats_ctrl),
-      .snapshot       (snapshot),
-      .sync_status    (sync_status),
-      .sync_events    (sync_events),
-      .psbd_status    (psbd_status),
-      .psbd_events    (psbd_events),
-      .delivery_events(delivery_events),
-      .stats_counters (stats_counters),
-      .stats_status   (stats_status),
-      .stats_events   (stats_events)
+      .pclk             (pclk),
+      .presetn          (presetn),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .tx_force_off     (tx_force_off),
+      .clk_line         (clk_line),
+      .rst_line_n       (line_rst_n),
+      .sync_ctrl        (sync_ctrl),
+      .stats_ctrl       (stats_ctrl),
+      .snapshot         (snapshot),
+      .sync_status      (sync_status),
+      .sync_events      (sync_events),
+      .psbd_status      (psbd_status),
+      .psbd_events      (psbd_events),
+      .delivery_events  (delivery_events),
+      .stats_counters   (stats_counters),
+      .stats_status     (stats_status),
+      .stats_events     (stats_events),
+      .us_ctrl          (us_ctrl),
+      .profiles         (profiles),
+      .active_bank      (active_bank),
+      .us_status        (us_status),
+      .us_events        (us_events),
+      .us_counters      (us_counters),
+      .bank_in_use      (bank_in_use),
+      .tod_ctrl         (tod_ctrl),
+      .tod_now          (tod_now),
+      .tod_status       (tod_status),
+      .tod_capture_event(tod_capture_event)
   );
+
+  // clock stop as loss of signal
+
+  // the force is raised while the line clock is stopped, so it must already
+  // be seen at the first edge after the clock resumes: it clears the
+  // synchronizer at once and is released through it on the line clock
+  logic clock_running;
+  logic rx_signal;
+
+  hbl_reset_sync u_clock_stop_sync (
+      .clk       (clk_line),
+      .rst_n     (!tx_force_off),
+      .rst_sync_n(clock_running)
+  );
+
+  assign rx_signal = rx_sd && clock_running;
 
   // downstream: alignment and frame sync
 
@@ -142,7 +182,7 @@ module hbl_onu_phy #(
       .rst_n      (line_rst_n),
       .ctrl       (sync_ctrl),
       .rx_data    (rx_data),
-      .rx_sd      (rx_sd),
+      .rx_sd      (rx_signal),
       .rx_slip    (rx_slip),
       .compat     (compat),
       .match      (match),
@@ -283,21 +323,165 @@ module hbl_onu_phy #(
       .events         (stats_events)
   );
 
-  // upstream and time of day are not built: their outputs idle
+  // PSync mark
 
-  assign tx_data = '0;
-  assign tx_en = '0;
-  assign grant_req_ready = 1'b0;
-  assign grant_rsp_valid = 1'b0;
-  assign grant_rsp = '0;
-  assign s_axis_tready = 1'b0;
-  assign pps = 1'b0;
-  assign tod_sec = '0;
-  assign tod_ns = '0;
+  // the synchronizer's sof comes a fixed psync_mark_latency() edges after the
+  // edge that sampled the PSync's first bit, and the offset is already held
+  hbl_pkg::hbl_psync_mark_t psync_mark;
 
-  // inputs of the units that are not built yet
-  logic unused_inputs;
-  assign unused_inputs = ^{tx_strobe, grant_req_valid, grant_req, s_axis_tvalid, s_axis_tdata,
-                           s_axis_tkeep, s_axis_tlast, pprot};
+  assign psync_mark.valid      = sync_side.sof;
+  assign psync_mark.frame_tag  = sync_side.frame_tag;
+  assign psync_mark.bit_offset = sync_status.bit_offset;
+
+  // upstream: time base
+
+  logic [hbl_pkg::US_TIME_BITS-1:0] us_now;
+  logic [hbl_pkg::US_TIME_BITS+1:0] line_now;
+
+  hbl_us_timebase #(
+      .Cfg(Cfg)
+  ) u_us_timebase (
+      .clk     (clk_line),
+      .rst_n   (line_rst_n),
+      .now     (us_now),
+      .line_now(line_now)
+  );
+
+  // upstream: grant scheduler
+
+  logic                     burst_valid;
+  logic                     burst_ready;
+  hbl_pkg::hbl_us_burst_t   burst;
+  logic                     flush;
+  logic                     outcome_valid;
+  hbl_pkg::hbl_us_outcome_t outcome;
+
+  hbl_us_grant_sched #(
+      .Cfg        (Cfg),
+      .grant_req_t(grant_req_t),
+      .grant_rsp_t(grant_rsp_t)
+  ) u_us_grant_sched (
+      .clk            (clk_line),
+      .rst_n          (line_rst_n),
+      .ctrl           (us_ctrl),
+      .now            (us_now),
+      .line_now       (line_now),
+      .psync_mark     (psync_mark),
+      .frame_info     (frame_info),
+      .sync_status    (sync_status),
+      .grant_req_valid(grant_req_valid),
+      .grant_req_ready(grant_req_ready),
+      .grant_req      (grant_req),
+      .grant_rsp_valid(grant_rsp_valid),
+      .grant_rsp      (grant_rsp),
+      .profiles       (profiles),
+      .active_bank    (active_bank),
+      .bank_in_use    (bank_in_use),
+      .burst_valid    (burst_valid),
+      .burst_ready    (burst_ready),
+      .burst          (burst),
+      .flush          (flush),
+      .outcome_valid  (outcome_valid),
+      .outcome        (outcome),
+      .snapshot       (snapshot),
+      .counters       (us_counters),
+      .status         (us_status),
+      .events         (us_events)
+  );
+
+  // upstream: burst builder
+
+  logic [W-1:0] builder_tx_en;
+
+  hbl_us_burst_builder #(
+      .Cfg(Cfg)
+  ) u_us_burst_builder (
+      .clk          (clk_line),
+      .rst_n        (line_rst_n),
+      .now          (us_now),
+      .tx_strobe    (tx_strobe),
+      .burst_valid  (burst_valid),
+      .burst_ready  (burst_ready),
+      .burst        (burst),
+      .flush        (flush),
+      .profiles     (profiles),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .tx_data      (tx_data),
+      .tx_en        (builder_tx_en),
+      .outcome_valid(outcome_valid),
+      .outcome      (outcome)
+  );
+
+  // the clock-stop force comes from the APB domain and needs no line edge
+  assign tx_en = builder_tx_en & ~{W{tx_force_off}};
+
+  // time of day
+
+  hbl_tod #(
+      .Cfg(Cfg)
+  ) u_tod (
+      .clk          (clk_line),
+      .rst_n        (line_rst_n),
+      .ctrl         (tod_ctrl),
+      .psync_mark   (psync_mark),
+      .frame_info   (frame_info),
+      .sync_status  (sync_status),
+      .now          (tod_now),
+      .pps          (pps),
+      .status       (tod_status),
+      .capture_event(tod_capture_event)
+  );
+
+  assign tod_sec = tod_now.sec;
+  assign tod_ns  = tod_now.ns;
+
+  // APB protection is not checked
+  logic unused_pprot;
+  assign unused_pprot = ^pprot;
+
+`ifndef SYNTHESIS
+  // mark check: the received words psync_mark_latency() edges back hold the
+  // PSync at the mark's offset (at offset 0 of the slipped word in
+  // compatibility mode), unless the synchronizer counted it as missing
+  localparam int unsigned MARK_LATENCY = hbl_pkg::psync_mark_latency(Cfg);
+  localparam int unsigned PSYNC_BITS = $bits(hbl_pkg::PSYNC);
+  localparam int unsigned MARK_WINDOW = 3 * W;
+
+  logic [MARK_LATENCY:0][W-1:0] rx_history;
+  logic psync_missed_q;
+  logic [MARK_WINDOW-1:0] mark_window;
+  logic [PSYNC_BITS-1:0] mark_bits;
+  int unsigned mark_offset;
+  int unsigned mark_distance;
+
+  always_ff @(posedge clk_line) begin
+    rx_history <= {rx_history[MARK_LATENCY-1:0], rx_data};
+    psync_missed_q <= sync_events.psync_missed;
+  end
+
+  always_comb begin
+    mark_window = {
+      rx_history[MARK_LATENCY], rx_history[MARK_LATENCY-1], rx_history[MARK_LATENCY-2]
+    };
+    mark_offset = compat ? 0 : 32'(psync_mark.bit_offset);
+    mark_bits = mark_window[MARK_WINDOW-1-mark_offset-:PSYNC_BITS] ^ hbl_pkg::PSYNC;
+    mark_distance = $countones(mark_bits);
+  end
+
+  ap_psync_mark :
+  assert property (@(posedge clk_line) disable iff (!line_rst_n)
+      psync_mark.valid && !psync_missed_q |-> mark_distance <= Cfg.max_psync_dist)
+  else $error("PSync mark does not point at a PSync");
+
+  ap_mark_offset_stable :
+  assert property (@(posedge clk_line) disable iff (!line_rst_n) psync_mark.valid |-> $stable(
+      sync_status.bit_offset
+  ))
+  else $error("PSync mark with an offset that is still changing");
+`endif
 
 endmodule

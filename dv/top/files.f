@@ -20,7 +20,17 @@ rtl/hbl_rs_encoder.sv
 rtl/hbl_ds_delivery.sv
 rtl/hbl_ds_stats.sv
 rtl/hbl_tod.sv
+rtl/hbl_us_timebase.sv
+rtl/hbl_us_frame_table.sv
+rtl/hbl_us_counters.sv
+rtl/hbl_us_responses.sv
+rtl/hbl_us_grant_sched.sv
+rtl/hbl_us_payload.sv
+rtl/hbl_us_burst_gen.sv
+rtl/hbl_us_tx_output.sv
+rtl/hbl_us_burst_builder.sv
 rtl/hbl_regs_apb.sv
+rtl/hbl_regs_profiles.sv
 rtl/hbl_regs_line.sv
 rtl/hbl_regs.sv
 rtl/hbl_onu_phy.sv
