@@ -1,40 +1,94 @@
 #include "regs_model.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace regs {
 
+namespace {
+
+constexpr uint32_t kAll = 0xFFFFFFFF;
+constexpr uint32_t kBuildValue = 0;  // reset taken from the build
+
+const char* const kCounterNames[] = {
+    "CORRECTED_SYMBOLS", "CORRECTED_BITS", "UNCORRECTABLE_CWS", "FRAMES_DELIVERED",
+    "FRAMES_DISCARDED",  "FRAMES_TRUNCATED", "PSYNC_MISSED",    "SFC_HEC_FAILS",
+    "PONID_HEC_FAILS",   "SFC_JUMPS",        "BER_LAST",        "US_SENT",
+    "US_UNDERRUN",       "US_ABANDONED",     "US_LATE",         "US_OVERLAP",
+    "US_BAD_FRAME",      "US_BAD_PROFILE",   "US_FLUSHED",      "US_LENGTH_MISMATCH"};
+
+const char* const kProfileFieldNames[kProfileFields] = {"PREAMBLE_HI", "PREAMBLE_LO", "REPEATS",
+                                                        "DELIMITER_HI", "DELIMITER_LO"};
+const uint32_t kProfileFieldMasks[kProfileFields] = {kAll, kAll, 0xFF, kAll, kAll};
+
+}  // namespace
+
 const std::vector<RegInfo>& register_map() {
   static const std::vector<RegInfo> map = [] {
+    using A = Access;
+    using D = Domain;
+    using P = Prediction;
     std::vector<RegInfo> list = {
-        {kId, "ID", Access::kReadOnly, Domain::kApb, 0x48424C01, 0, false},
-        {kBuild, "BUILD", Access::kReadOnly, Domain::kApb, 0, 0, false},
-        {kCdcStatus, "CDC_STATUS", Access::kReadW1c, Domain::kApb, 0, kCdcTimeout, false},
-        {kSyncCtrl, "SYNC_CTRL", Access::kReadWrite, Domain::kLine, 0x00003120, 0xF771, false},
-        {kLosCtrl, "LOS_CTRL", Access::kReadWrite, Domain::kLine, 0x00000040, 0xFFFF, false},
-        {kSyncStatus, "SYNC_STATUS", Access::kReadOnly, Domain::kLine, 0, 0, true},
-        {kSfcLo, "SFC_LO", Access::kReadOnly, Domain::kLine, 0, 0, true},
-        {kSfcHi, "SFC_HI", Access::kReadOnly, Domain::kLine, 0, 0, true},
-        {kPonidLo, "PONID_LO", Access::kReadOnly, Domain::kLine, 0, 0, true},
-        {kPonidHi, "PONID_HI", Access::kReadOnly, Domain::kLine, 0, 0, true},
-        {kIrqStatus, "IRQ_STATUS", Access::kReadW1c, Domain::kLine, 0, kEvAll, true},
-        {kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, Domain::kLine, 0, kEvAll, false},
-        {kBerInterval, "BER_INTERVAL", Access::kReadWrite, Domain::kLine, 0x00001F40, 0xFFFF,
-         false},
-        {kSfSet, "SF_SET", Access::kReadWrite, Domain::kLine, 0xFFFFFFFF, 0xFFFFFFFF, false},
-        {kSfClear, "SF_CLEAR", Access::kReadWrite, Domain::kLine, 0, 0xFFFFFFFF, false},
-        {kSdSet, "SD_SET", Access::kReadWrite, Domain::kLine, 0xFFFFFFFF, 0xFFFFFFFF, false},
-        {kSdClear, "SD_CLEAR", Access::kReadWrite, Domain::kLine, 0, 0xFFFFFFFF, false},
-        {kStatsStatus, "STATS_STATUS", Access::kReadOnly, Domain::kLine, 0, 0, true},
-        {kSnapshot, "SNAPSHOT", Access::kWriteOnly, Domain::kLine, 0, 0x1, false},
+        {kId, "ID", A::kReadOnly, D::kApb, 0x48424C01, 0, P::kExact},
+        {kBuild, "BUILD", A::kReadOnly, D::kApb, kBuildValue, 0, P::kExact},
+        {kCdcStatus, "CDC_STATUS", A::kReadW1c, D::kApb, 0, kCdcTimeout | kCdcStopped, P::kExact},
+        {kSyncCtrl, "SYNC_CTRL", A::kReadWrite, D::kLine, 0x00003120, 0xF771, P::kExact},
+        {kLosCtrl, "LOS_CTRL", A::kReadWrite, D::kLine, 0x00000040, 0xFFFF, P::kExact},
+        {kSyncStatus, "SYNC_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kSfcLo, "SFC_LO", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kSfcHi, "SFC_HI", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kPonidLo, "PONID_LO", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kPonidHi, "PONID_HI", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kIrqStatus, "IRQ_STATUS", A::kReadW1c, D::kLine, 0, kEvAll, P::kQuietLine},
+        {kIrqEnable, "IRQ_ENABLE", A::kReadWrite, D::kLine, 0, kEvAll, P::kExact},
+        {kBerInterval, "BER_INTERVAL", A::kReadWrite, D::kLine, 0x00001F40, 0xFFFF, P::kExact},
+        {kSfSet, "SF_SET", A::kReadWrite, D::kLine, kAll, kAll, P::kExact},
+        {kSfClear, "SF_CLEAR", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
+        {kSdSet, "SD_SET", A::kReadWrite, D::kLine, kAll, kAll, P::kExact},
+        {kSdClear, "SD_CLEAR", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
+        {kStatsStatus, "STATS_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kSnapshot, "SNAPSHOT", A::kWriteOnly, D::kLine, 0, 0x1, P::kExact},
+        {kUsCtrl, "US_CTRL", A::kReadWrite, D::kLine, 0, 0x1, P::kExact},
+        {kEqDelay, "EQ_DELAY", A::kReadWrite, D::kLine, 0, 0x7FFFFF, P::kExact},
+        {kResponseTime, "RESPONSE_TIME", A::kReadWrite, D::kLine, 0x000550CD, 0xFFFFF,
+         P::kExact},
+        {kLaserCtrl, "LASER_CTRL", A::kReadWrite, D::kLine, 0x00400040, 0x0FFF0FFF, P::kExact},
+        {kIssueLead, "ISSUE_LEAD", A::kReadWrite, D::kLine, 0x00002000, 0xFFFFF, P::kExact},
+        {kProfileCount, "PROFILE_COUNT", A::kReadWrite, D::kLine, kProfiles, 0xF, P::kExact},
+        {kUsStatus, "US_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        // active follows the commits; pending is 0 with no grant
+        {kProfileBank, "PROFILE_BANK", A::kCommand, D::kLine, 0, kBankCommit, P::kQuietLine},
+        {kTodCtrl, "TOD_CTRL", A::kWriteOnly, D::kLine, 0, 0x1F, P::kExact},
+        {kTodSecLo, "TOD_SEC_LO", A::kReadOnly, D::kLine, 0, 0, P::kUnused},
+        {kTodSecHi, "TOD_SEC_HI", A::kReadOnly, D::kLine, 0, 0, P::kUnused},
+        {kTodNs, "TOD_NS", A::kReadOnly, D::kLine, 0, 0, P::kUnused},
+        {kTodIncrLo, "TOD_INCR_LO", A::kReadWrite, D::kLine, kBuildValue, kAll, P::kExact},
+        {kTodIncrHi, "TOD_INCR_HI", A::kReadWrite, D::kLine, kBuildValue, 0xFFFF, P::kExact},
+        {kTodSetSecLo, "TOD_SET_SEC_LO", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
+        {kTodSetSecHi, "TOD_SET_SEC_HI", A::kReadWrite, D::kLine, 0, 0xFFFF, P::kExact},
+        {kTodSetNs, "TOD_SET_NS", A::kReadWrite, D::kLine, 0, 0x3FFFFFFF, P::kExact},
+        {kTodStep, "TOD_STEP", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
+        {kTodCapSfcLo, "TOD_CAP_SFC_LO", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
+        {kTodCapSfcHi, "TOD_CAP_SFC_HI", A::kReadWrite, D::kLine, 0, 0x7FFFF, P::kExact},
+        // armed follows arm and disarm; done, missed and the captured time
+        // stay 0 without a frame in sync
+        {kTodCapStatus, "TOD_CAP_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kTodCapSecLo, "TOD_CAP_SEC_LO", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kTodCapSecHi, "TOD_CAP_SEC_HI", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kTodCapNs, "TOD_CAP_NS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
+        {kTodCapFrac, "TOD_CAP_FRAC", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
     };
-    static const char* const counters[] = {
-        "CORRECTED_SYMBOLS", "CORRECTED_BITS",  "UNCORRECTABLE_CWS", "FRAMES_DELIVERED",
-        "FRAMES_DISCARDED",  "FRAMES_TRUNCATED", "PSYNC_MISSED",      "SFC_HEC_FAILS",
-        "PONID_HEC_FAILS",   "SFC_JUMPS",        "BER_LAST"};
-    for (uint32_t i = 0; i < 11; i++)
-      list.push_back({kCountersFirst + 4 * i, counters[i], Access::kReadOnly, Domain::kLine, 0, 0,
-                      true});
+
+    // counters read 0 before any frame or grant
+    for (uint32_t i = 0; i < 20; i++)
+      list.push_back({kCountersFirst + 4 * i, kCounterNames[i], A::kReadOnly, D::kLine, 0, 0,
+                      P::kQuietLine});
+
+    for (unsigned profile = 0; profile < kProfiles; profile++)
+      for (unsigned field = 0; field < kProfileFields; field++)
+        list.push_back({profile_address(profile, field),
+                        "PROFILE" + std::to_string(profile) + "_" + kProfileFieldNames[field],
+                        A::kReadWrite, D::kLine, 0, kProfileFieldMasks[field], P::kExact});
     return list;
   }();
   return map;
@@ -47,30 +101,52 @@ const RegInfo* find_register(uint32_t address) {
   return nullptr;
 }
 
+bool is_profile_register(uint32_t offset) {
+  return offset >= kProfileBase && offset < kProfileBase + kProfileStride * kProfiles &&
+         find_register(offset) != nullptr;
+}
+
 std::string register_name(uint32_t address) {
   const RegInfo* info = find_register(address);
-  char text[48];
-  std::snprintf(text, sizeof(text), "%s (0x%03X)", info ? info->name : "unlisted",
+  char text[64];
+  std::snprintf(text, sizeof(text), "%s (0x%03X)", info ? info->name.c_str() : "unlisted",
                 address & 0xFFF);
   return text;
 }
 
 uint32_t build_value(int width, bool xgspon) {
-  const uint32_t max_eqd_frames = 4;
-  const uint32_t profiles = 4;
-  const uint32_t max_psync_dist = 4;
-  const uint32_t max_grants = 32;
-  return static_cast<uint32_t>(width) | (xgspon ? 1u << 8 : 0) | (max_eqd_frames << 12) |
-         (profiles << 16) | (max_psync_dist << 20) | (max_grants << 24);
+  return static_cast<uint32_t>(width) | (xgspon ? 1u << 8 : 0) | (kMaxEqdFrames << 12) |
+         (kProfiles << 16) | (kMaxPsyncDist << 20) | (kMaxGrants << 24);
 }
+
+uint64_t tod_incr_reset(int width) { return width == 32 ? kTodIncrW32 : kTodIncrW64; }
 
 RegsModel::RegsModel(int width, bool xgspon) : width_(width), xgspon_(xgspon) { reset_line(); }
 
 void RegsModel::set_signal_present(bool present) { signal_present_ = present; }
 
 void RegsModel::reset_line() {
+  stored_.clear();
   for (const RegInfo& info : register_map())
-    if (info.access == Access::kReadWrite) set_stored(info.offset, info.reset);
+    if (info.access == Access::kReadWrite && !is_profile_register(info.offset))
+      stored_[info.offset] = info.reset;
+  const uint64_t incr = tod_incr_reset(width_);
+  stored_[kTodIncrLo] = static_cast<uint32_t>(incr);
+  stored_[kTodIncrHi] = static_cast<uint32_t>(incr >> 32);
+  for (auto& bank : banks_) bank.clear();
+  active_bank_ = 0;
+  armed_ = false;
+  armed_known_ = true;
+  signal_lost_raised_ = false;
+}
+
+// The crossing logic and CDC_STATUS return to reset, apart from the clock
+// stop force. Whether the sticky stopped bit lives with the force is left
+// open, so it is not compared after an APB reset that finds it set.
+void RegsModel::reset_apb() {
+  timeout_ = false;
+  pending_ = false;
+  if (stopped_ || line_stopped_) cdc_unknown_ |= kCdcStopped;
 }
 
 bool RegsModel::predict_write_error(uint32_t address, uint8_t strobe) const {
@@ -91,9 +167,32 @@ bool RegsModel::predict_read_error(uint32_t address) const {
 uint32_t RegsModel::write_value(uint32_t offset, uint32_t data) {
   const RegInfo* info = find_register(offset);
   uint32_t value = data & info->write_mask;
-  if (offset == kSyncCtrl) {
-    const uint32_t distance = (value >> 4) & 0x7;
-    if (distance > kMaxPsyncDist) value = (value & ~0x70u) | (kMaxPsyncDist << 4);
+  switch (info->offset) {
+    case kSyncCtrl: {
+      const uint32_t distance = (value >> 4) & 0x7;
+      if (distance > kMaxPsyncDist) value = (value & ~0x70u) | (kMaxPsyncDist << 4);
+      break;
+    }
+    case kEqDelay:
+      value = std::min(value, kEqDelayMax);
+      break;
+    case kIssueLead:
+      value = std::max(value, kIssueLeadMin);
+      break;
+    case kProfileCount:
+      value = std::clamp(value, 1u, kProfiles);
+      break;
+    case kTodSetNs:
+      value = std::min(value, kTodNsMax);
+      break;
+    case kTodStep: {
+      const int64_t step = static_cast<int32_t>(value);
+      const int64_t limit = kTodStepMax;
+      value = static_cast<uint32_t>(static_cast<int32_t>(std::clamp(step, -limit, limit)));
+      break;
+    }
+    default:
+      break;
   }
   return value;
 }
@@ -106,10 +205,30 @@ void RegsModel::apply_write(uint32_t address, uint32_t data) {
       set_stored(info->offset, write_value(info->offset, data));
       break;
     case Access::kReadW1c:
-      if (info->offset == kCdcStatus && (data & kCdcTimeout)) timeout_ = false;
+      if (info->offset == kCdcStatus) {
+        if (data & kCdcTimeout) timeout_ = false;
+        if (data & kCdcStopped) {
+          stopped_ = false;
+          cdc_unknown_ &= ~kCdcStopped;
+        }
+      }
+      if (info->offset == kIrqStatus && (data & kEvSignalLost)) signal_lost_raised_ = false;
+      break;
+    case Access::kCommand:
+      if (data & kBankCommit) active_bank_ ^= 1;
+      break;
+    case Access::kWriteOnly:
+      if (info->offset == kTodCtrl) {
+        // arm and disarm together are not specified
+        if ((data & kTodArm) && (data & kTodDisarm)) {
+          armed_known_ = false;
+        } else if (data & (kTodArm | kTodDisarm)) {
+          armed_ = (data & kTodArm) != 0;
+          armed_known_ = true;
+        }
+      }
       break;
     case Access::kReadOnly:
-    case Access::kWriteOnly:
       break;
   }
 }
@@ -136,15 +255,34 @@ Expect RegsModel::expect_read(uint32_t address) const {
       break;
     case kCdcStatus:
       expect.value = (line_in_reset_ ? kCdcLineReset : 0) | (timeout_ ? kCdcTimeout : 0) |
-                     (pending_ ? kCdcPending : 0);
+                     (pending_ ? kCdcPending : 0) | (line_stopped_ ? kCdcLineStopped : 0) |
+                     (stopped_ ? kCdcStopped : 0);
+      expect.compare = ~cdc_unknown_;
       break;
     case kSyncStatus:
       // hunt at offset 0; rx_sd low holds loss of signal
       expect.value = signal_present_ ? 0 : kSyncLos;
+      if (loss_unknown_) expect.compare = ~kSyncLos;
       break;
     case kIrqStatus:
-      expect.value = 0;
-      if (!signal_present_) expect.compare = ~kEvSignalLost;
+      expect.value = signal_lost_raised_ ? kEvSignalLost : 0;
+      if (!signal_present_ || loss_unknown_) expect.compare = ~kEvSignalLost;
+      break;
+    case kProfileBank:
+      expect.value = active_bank_;
+      break;
+    case kTodSecLo:
+      expect.compare = 0;
+      break;
+    case kTodSecHi:
+      expect.compare = 0xFFFF0000;
+      break;
+    case kTodNs:
+      expect.compare = 0xC0000000;
+      break;
+    case kTodCapStatus:
+      expect.value = armed_ ? kCapArmed : 0;
+      if (!armed_known_) expect.compare = ~kCapArmed;
       break;
     default:
       expect.value = info->access == Access::kReadWrite ? stored(info->offset) : 0;
@@ -154,57 +292,23 @@ Expect RegsModel::expect_read(uint32_t address) const {
 }
 
 uint32_t RegsModel::stored(uint32_t address) const {
-  switch (address & 0xFFC) {
-    case kSyncCtrl:
-      return sync_ctrl_;
-    case kLosCtrl:
-      return los_ctrl_;
-    case kIrqEnable:
-      return irq_enable_;
-    case kBerInterval:
-      return ber_interval_;
-    case kSfSet:
-      return sf_set_;
-    case kSfClear:
-      return sf_clear_;
-    case kSdSet:
-      return sd_set_;
-    case kSdClear:
-      return sd_clear_;
-    default:
-      return 0;
-  }
+  const uint32_t offset = address & 0xFFC;
+  if (is_profile_register(offset)) return bank_value(active_bank_ ^ 1, offset);
+  const auto found = stored_.find(offset);
+  return found == stored_.end() ? 0 : found->second;
 }
 
 void RegsModel::set_stored(uint32_t address, uint32_t value) {
-  switch (address & 0xFFC) {
-    case kSyncCtrl:
-      sync_ctrl_ = value;
-      break;
-    case kLosCtrl:
-      los_ctrl_ = value;
-      break;
-    case kIrqEnable:
-      irq_enable_ = value;
-      break;
-    case kBerInterval:
-      ber_interval_ = value;
-      break;
-    case kSfSet:
-      sf_set_ = value;
-      break;
-    case kSfClear:
-      sf_clear_ = value;
-      break;
-    case kSdSet:
-      sd_set_ = value;
-      break;
-    case kSdClear:
-      sd_clear_ = value;
-      break;
-    default:
-      break;
-  }
+  const uint32_t offset = address & 0xFFC;
+  if (is_profile_register(offset))
+    banks_[active_bank_ ^ 1][offset] = value;
+  else if (stored_.count(offset))
+    stored_[offset] = value;
+}
+
+uint32_t RegsModel::bank_value(unsigned bank, uint32_t offset) const {
+  const auto found = banks_[bank & 1].find(offset & 0xFFC);
+  return found == banks_[bank & 1].end() ? 0 : found->second;
 }
 
 std::string hex(uint32_t value) {

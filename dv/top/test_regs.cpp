@@ -44,7 +44,8 @@ uint32_t random_listed(Harness& h) {
 uint32_t random_rw(Harness& h) {
   std::vector<uint32_t> list;
   for (const RegInfo& info : register_map())
-    if (info.access == Access::kReadWrite) list.push_back(info.offset);
+    if (info.access == Access::kReadWrite || info.access == Access::kCommand)
+      list.push_back(info.offset);
   return list[h.random_below(list.size())];
 }
 
@@ -61,8 +62,40 @@ uint32_t pick_data(Harness& h, uint32_t offset) {
     default:
       break;
   }
-  if (offset == kSyncCtrl && h.random_below(3) == 0)
-    data = (data & ~0x70u) | (static_cast<uint32_t>(5 + h.random_below(3)) << 4);
+  if (h.random_below(3) != 0) return data;
+
+  // values at and around the clamps
+  const auto near = [&h](uint32_t value) {
+    return value + static_cast<uint32_t>(h.random_below(5)) - 2;
+  };
+  switch (offset) {
+    case kSyncCtrl:
+      data = (data & ~0x70u) | (static_cast<uint32_t>(5 + h.random_below(3)) << 4);
+      break;
+    case kEqDelay:
+      data = near(kEqDelayMax);
+      break;
+    case kIssueLead:
+      data = near(kIssueLeadMin);
+      break;
+    case kProfileCount:
+      data = (data & ~0xFu) | static_cast<uint32_t>(h.random_below(16));
+      break;
+    case kTodSetNs:
+      data = near(kTodNsMax + 1);
+      break;
+    case kTodStep:
+      data = h.random_below(2) ? near(kTodStepMax) : 0u - near(kTodStepMax);
+      break;
+    case kProfileBank:
+      data = h.random_below(2) ? kBankCommit : data & ~kBankCommit;
+      break;
+    case kTodCtrl:
+      data = 1u << h.random_below(5);
+      break;
+    default:
+      break;
+  }
   return data;
 }
 

@@ -32,10 +32,12 @@ void drive_quiet_line(Harness& h, RegsModel& model) {
   h.apb_write(kIrqStatus, kEvAll);
 }
 
+// storage registers that can take three distinct values, so US_CTRL is left out
 uint32_t random_rw(Harness& h) {
   std::vector<uint32_t> list;
   for (const RegInfo& info : register_map())
-    if (info.access == Access::kReadWrite) list.push_back(info.offset);
+    if (info.access == Access::kReadWrite && (info.write_mask & (info.write_mask - 1)))
+      list.push_back(info.offset);
   return list[h.random_below(list.size())];
 }
 
@@ -281,10 +283,106 @@ HBL_TEST(reset_apb_mid_access) {
   if (hits < iterations / 4) h.fail("too few resets hit an access in flight");
 }
 
+namespace {
+
+// The force and the sticky bit are set within 32 pclk of the last line edge,
+// and the force is lifted once the clock has run again for 64 pclk. The
+// restart is seen through a synchronizer, so the release is allowed this
+// many pclk more before the force is required to be gone.
+constexpr uint64_t kStopDetectPclk = 32;
+constexpr uint64_t kReleasePclk = 64;
+constexpr uint64_t kReleaseSyncPclk = 8;
+
+void run_until_pclk(Harness& h, uint64_t cycle) {
+  if (h.pclk_cycle() < cycle) h.run_pclk_cycles(cycle - h.pclk_cycle());
+}
+
+// a stop on a line in sync is taken as loss of signal when the clock resumes
+void clock_stop_in_sync(Harness& h) {
+  // internal mode and the reset counts, set while in hunt on the quiet line,
+  // as the settings are held from the first candidate on
+  h.apb_write(kSyncCtrl, 0x00003120);
+  h.apb_write(kLosCtrl, 0x00000040);
+
+  const unsigned offset = static_cast<unsigned>(h.random_below(h.width()));
+  LineFrameSource source(h.width(), h.seed(), offset);
+  h.rx_source = [&source](uint64_t, uint64_t& data, bool& signal) {
+    data = source.next_word();
+    signal = true;
+  };
+  const uint64_t frame_words = source.words_per_frame();
+  auto read = [&h](uint32_t address, const std::string& where) {
+    uint32_t value = 0;
+    if (h.apb_read(address, value)) h.fail(where + ": read " + register_name(address) + " failed");
+    return value;
+  };
+  auto wait_sync = [&](const std::string& where) {
+    const uint64_t limit = h.line_cycle() + 4 * frame_words;
+    while ((read(kSyncStatus, where) & kSyncStateMask) != 2) {
+      if (h.line_cycle() > limit)
+        h.fatal(where + ": no sync within four frames (bit offset " + std::to_string(offset) + ")");
+      h.run_line_cycles(1000);
+    }
+  };
+
+  const uint64_t rounds = h.plusarg("sync_rounds", 2);
+  for (uint64_t round = 0; round < rounds; round++) {
+    const std::string where = "in sync, round " + std::to_string(round);
+    wait_sync(where + " before the stop");
+    h.run_line_cycles(h.random_below(frame_words));
+    h.apb_write(kIrqStatus, kEvAll);
+    h.apb_write(kCdcStatus, kCdcStopped | kCdcTimeout);
+
+    h.set_line_clock_running(false);
+    const uint64_t stop = h.pclk_cycle();
+    h.run_pclk_cycles(kStopDetectPclk + 1 + h.random_below(100));
+    uint32_t status = read(kCdcStatus, where);
+    if ((status & (kCdcLineStopped | kCdcStopped)) != (kCdcLineStopped | kCdcStopped))
+      h.fail(where + ": CDC_STATUS " + hex(status) + " " + std::to_string(h.pclk_cycle() - stop) +
+             " pclk after the stop, expected line_stopped and stopped");
+
+    // while forced, the receive words count as lost
+    h.set_line_clock_running(true);
+    const uint64_t restart = h.pclk_cycle();
+    h.run_line_cycles(20);
+    status = read(kSyncStatus, where + " forced");
+    if (h.pclk_cycle() < restart + kReleasePclk &&
+        (status & (kSyncLos | kSyncStateMask)) != kSyncLos)
+      h.fail(where + ": SYNC_STATUS " + hex(status) +
+             " after the restart with the force held, expected hunt with los");
+    status = read(kCdcStatus, where + " forced");
+    if (h.pclk_cycle() < restart + kReleasePclk && !(status & kCdcLineStopped))
+      h.fail(where + ": CDC_STATUS " + hex(status) + " " +
+             std::to_string(h.pclk_cycle() - restart) +
+             " pclk after the restart, expected line_stopped until 64");
+
+    run_until_pclk(h, restart + kReleasePclk + kReleaseSyncPclk);
+    status = read(kCdcStatus, where + " released");
+    if (status != kCdcStopped)
+      h.fail(where + ": CDC_STATUS " + hex(status) + " after the release, expected only stopped");
+    status = read(kIrqStatus, where + " released");
+    if (!(status & kEvSignalLost)) h.fail(where + ": no SIGNAL_LOST for the clock stop");
+    if (status & (kEvSyncGained | kEvFrameLost))
+      h.fail(where + ": IRQ_STATUS " + hex(status) +
+             " at the release, expected no SYNC_GAINED or FRAME_LOST");
+
+    // sync comes back after two PSyncs
+    h.apb_write(kIrqStatus, kEvAll);
+    wait_sync(where + " after the restart");
+    status = read(kIrqStatus, where + " re-sync");
+    if (!(status & kEvSyncGained)) h.fail(where + ": sync found again without SYNC_GAINED");
+    if (status & (kEvFrameLost | kEvSignalLost))
+      h.fail(where + ": IRQ_STATUS " + hex(status) + " after the re-sync");
+  }
+}
+
+}  // namespace
+
 HBL_TEST(line_clock_stop) {
   RegsModel model(h.width(), h.xgspon());
   RegsChecker check(h, model);
   drive_quiet_line(h, model);
+  const bool signal = h.plusarg("rx_low", 0) == 0;
   h.set_watchdog(50'000'000);
   h.run_pclk_cycles(20);
   check.write_all_random("setup");
@@ -298,20 +396,25 @@ HBL_TEST(line_clock_stop) {
     const uint32_t new_value = RegsModel::write_value(target, data);
     const bool write = h.random_below(3) != 0;
     const bool stop_first = h.random_below(2) != 0;
+    const bool apb_reset = h.random_below(3) == 0;
     if (h.has_plusarg("verbose"))
-      std::printf("%s: %s %s, clock stopped %s the access\n", where.c_str(), write ? "write" : "read",
-                  register_name(target).c_str(), stop_first ? "before" : "during");
+      std::printf("%s: %s %s, clock stopped %s the access%s\n", where.c_str(),
+                  write ? "write" : "read", register_name(target).c_str(),
+                  stop_first ? "before" : "during", apb_reset ? ", APB reset in the stop" : "");
 
     // stop the clock before or during the access
     bool stopped_after_start = false;
+    uint64_t stop = 0;
     if (stop_first) {
       h.set_line_clock_running(false);
+      stop = h.pclk_cycle();
       h.run_pclk_cycles(h.random_below(4));
       h.apb_start(write, target, data);
     } else {
       h.apb_start(write, target, data);
       h.run_time_ps(h.random_below(4 * h.pclk_period_ps()));
       h.set_line_clock_running(false);
+      stop = h.pclk_cycle();
       stopped_after_start = true;
     }
     wait_access_end(h, where);
@@ -331,7 +434,12 @@ HBL_TEST(line_clock_stop) {
       model.apply_write(target, data);
     }
 
-    // while pending, line accesses fail at once and APB registers work
+    // the stop shows in CDC_STATUS; line accesses fail at once while pending
+    // and APB registers work
+    run_until_pclk(h, stop + kStopDetectPclk + 1);
+    model.set_line_stopped(true);
+    model.set_stopped(true);
+    model.set_loss_unknown(true);
     check.read(kCdcStatus, where + " stopped");
     check.read(kId, where + " stopped");
     if (timed_out) {
@@ -351,12 +459,45 @@ HBL_TEST(line_clock_stop) {
       }
     }
 
+    // the force belongs to the line domain and outlives an APB reset
+    if (apb_reset) {
+      h.set_apb_reset(true);
+      h.run_pclk_cycles(1 + h.random_below(20));
+      h.set_apb_reset(false);
+      model.reset_apb();
+      h.run_pclk_cycles(1 + h.random_below(4));
+      check.read(kCdcStatus, where + " after an APB reset in the stop");
+      check.read(kBuild, where + " after an APB reset in the stop");
+    }
+
+    // restart: the late answer clears pending, and the force stays for 64 pclk
     h.run_pclk_cycles(h.random_below(100));
     h.set_line_clock_running(true);
+    const uint64_t restart = h.pclk_cycle();
     h.run_line_cycles(20);
-    h.run_pclk_cycles(40);
+    h.run_pclk_cycles(10);
     model.set_pending(false);
     check.read(kCdcStatus, where + " restarted");
+    uint32_t status = 0;
+    if (h.apb_read(kSyncStatus, status))
+      h.fail(where + ": SYNC_STATUS read after the restart ended with PSLVERR");
+    else if (h.pclk_cycle() < restart + kReleasePclk && !(status & kSyncLos))
+      h.fail(where + ": SYNC_STATUS " + hex(status) + " " +
+             std::to_string(h.pclk_cycle() - restart) +
+             " pclk after the restart, expected los while the force holds");
+
+    run_until_pclk(h, restart + kReleasePclk + kReleaseSyncPclk);
+    model.set_line_stopped(false);
+    check.read(kCdcStatus, where + " released");
+
+    // the stop was a loss of signal, which ends with the force on a live line
+    h.run_line_cycles(20);
+    model.set_loss_unknown(false);
+    if (signal) model.set_signal_lost_raised();
+    check.read(kSyncStatus, where + " released");
+    check.read(kIrqStatus, where + " released");
+    check.write(kIrqStatus, kEvSignalLost, 0xF, where + " clear SIGNAL_LOST");
+    check.read(kIrqStatus, where + " cleared");
 
     uint32_t seen = 0;
     if (h.apb_read(target, seen))
@@ -370,12 +511,12 @@ HBL_TEST(line_clock_stop) {
     check.write(target, later, 0xF, where + " after restart");
     h.run_line_cycles(200);
     check.read(target, where + " later");
-    if (model.timeout()) {
-      check.write(kCdcStatus, kCdcTimeout, 0xF, where + " clear timeout");
-      check.read(kCdcStatus, where + " cleared");
-    }
+    check.write(kCdcStatus, kCdcTimeout | kCdcStopped, 0xF, where + " clear timeout and stopped");
+    check.read(kCdcStatus, where + " cleared");
   }
   check.read_all("at the end");
+
+  if (signal) clock_stop_in_sync(h);
 }
 
 HBL_TEST(reset_mid_traffic) {
