@@ -84,7 +84,15 @@ module hbl_ram_1r1w #(
         end
       end
 
-      assign rd_data = bank_data[rd_bank_q][WIDTH-1:0];
+      // a bank count that is not a power of two leaves select codes unused
+      always_comb begin
+        rd_data = bank_data[0][WIDTH-1:0];
+        for (int unsigned bank = 1; bank < BANKS; bank++) begin
+          if (rd_bank_q == BANK_BITS'(bank)) begin
+            rd_data = bank_data[bank][WIDTH-1:0];
+          end
+        end
+      end
     end else begin : g_one_bank
       assign rd_data = bank_data[0][WIDTH-1:0];
     end
