@@ -19,6 +19,7 @@ module hbl_us_frame_table #(
     output logic [ENTRIES-1:0][hbl_pkg::SFC_LOW_BITS-1:0] sfc_low,
     output logic [ENTRIES-1:0][hbl_pkg::US_TIME_BITS-1:0] start,
     output logic insert,
+    output logic insert_timed,
     output logic [hbl_pkg::SFC_LOW_BITS-1:0] insert_sfc_low,
     output logic [ENTRIES-1:0][hbl_pkg::US_TIME_BITS-1:0] start_next
 );
@@ -32,7 +33,8 @@ module hbl_us_frame_table #(
 
   typedef logic [LINE_TIME_BITS-1:0] line_time_t;
 
-  localparam line_time_t MARK_BACKSTEP = line_time_t'(psync_mark_latency(Cfg) * Cfg.width);
+  // the mark is taken one edge after the flop that drives it was loaded
+  localparam line_time_t MARK_BACKSTEP = line_time_t'((psync_mark_latency(Cfg) + 1) * Cfg.width);
 
   // arrival of each frame tag
 
@@ -50,10 +52,12 @@ module hbl_us_frame_table #(
   // upstream frame start, rounded up to the next upstream bit
 
   logic                          sum_valid_q;
+  logic                          sum_ok_q;
   line_time_t                    sum_q;
   logic       [    EQD_BITS-1:0] eq_delay_q;
   logic       [SFC_LOW_BITS-1:0] sum_sfc_q;
   logic                          total_valid_q;
+  logic                          total_ok_q;
   line_time_t                    total_q;
   logic       [SFC_LOW_BITS-1:0] total_sfc_q;
 
@@ -62,7 +66,7 @@ module hbl_us_frame_table #(
       sum_valid_q   <= 1'b0;
       total_valid_q <= 1'b0;
     end else begin
-      sum_valid_q   <= frame_info.valid && frame_info.sfc_ok && !clear;
+      sum_valid_q   <= frame_info.valid && !clear;
       total_valid_q <= sum_valid_q && !clear;
     end
   end
@@ -72,10 +76,12 @@ module hbl_us_frame_table #(
       sum_q      <= arrival_q[frame_info.frame_tag] + line_time_t'(ctrl.response);
       eq_delay_q <= ctrl.eq_delay;
       sum_sfc_q  <= frame_info.sfc[SFC_LOW_BITS-1:0];
+      sum_ok_q   <= frame_info.sfc_ok;
     end
     if (sum_valid_q) begin
       total_q     <= sum_q + line_time_t'(eq_delay_q) + line_time_t'(RATIO - 1);
       total_sfc_q <= sum_sfc_q;
+      total_ok_q  <= sum_ok_q;
     end
   end
 
@@ -85,7 +91,9 @@ module hbl_us_frame_table #(
 
   // entries, newest first
 
+  // a frame whose SFC failed HEC still takes a slot, without timing
   assign insert         = total_valid_q && !clear;
+  assign insert_timed   = total_ok_q;
   assign insert_sfc_low = total_sfc_q;
 
   // the data shift ignores a clear, which empties the valid bits anyway, so
@@ -106,7 +114,10 @@ module hbl_us_frame_table #(
     end else if (clear) begin
       valid <= '0;
     end else if (insert) begin
-      valid <= {valid[ENTRIES-2:0], 1'b1};
+      valid[0] <= insert_timed;
+      for (int i = 1; i < ENTRIES; i++) begin
+        valid[i] <= valid[i-1] && !(insert_timed && sfc_low[i-1] == insert_sfc_low);
+      end
     end
   end
 

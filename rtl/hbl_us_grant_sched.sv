@@ -47,9 +47,8 @@ module hbl_us_grant_sched #(
   localparam int unsigned DEPTH = grant_queue_depth(Cfg);
   localparam int unsigned ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
-  localparam int unsigned RING_NEED = 2 * ((Cfg.max_grants > BUILDER_BURSTS) ?
-      Cfg.max_grants : BUILDER_BURSTS);
-  localparam int unsigned RING = 2 ** $clog2(RING_NEED);
+  // issued grants that may wait for their outcome
+  localparam int unsigned RING = 32;
   localparam int unsigned SEQ_BITS = $clog2(DEPTH + RING) + 1;
   localparam int unsigned MATURE_DELAY = CHECK_LATENCY - 2;
   localparam int unsigned SPACING_BITS = MIN_SPACING_WORDS * W;
@@ -111,6 +110,7 @@ module hbl_us_grant_sched #(
   logic                   enable_q;
   logic                   in_sync_q;
   time_t                  key_q;
+  time_t                  deadline_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,6 +125,7 @@ module hbl_us_grant_sched #(
       enable_q             <= 1'b0;
       in_sync_q            <= 1'b0;
       key_q                <= '0;
+      deadline_key_q       <= '0;
     end else begin
       lead_q <= ctrl.lead;
       lag_q <= ctrl.lag;
@@ -137,6 +138,7 @@ module hbl_us_grant_sched #(
       enable_q <= ctrl.enable;
       in_sync_q <= sync_status.state == HBL_SYNC_SYNC;
       key_q <= now + time_t'(3 * STEP) + time_t'(ctrl.lead) + time_t'(ctrl.issue_lead);
+      deadline_key_q <= now + time_t'(3 * STEP + ISSUE_LEAD_MIN) + time_t'(ctrl.lead);
     end
   end
 
@@ -153,6 +155,7 @@ module hbl_us_grant_sched #(
   time_t [     ENTRIES-1:0]                   table_start;
   time_t [     ENTRIES-1:0]                   table_start_next;
   logic                                       table_insert;
+  logic                                       table_insert_timed;
   logic  [SFC_LOW_BITS-1:0]                   table_insert_sfc_low;
 
   hbl_us_frame_table #(
@@ -169,18 +172,21 @@ module hbl_us_grant_sched #(
       .sfc_low       (table_sfc_low),
       .start         (table_start),
       .insert        (table_insert),
+      .insert_timed  (table_insert_timed),
       .insert_sfc_low(table_insert_sfc_low),
       .start_next    (table_start_next)
   );
 
-  // per entry, the start less the issue deadline and less the lead
+  // per entry, the start less the issue time, the last issue time and the lead
   time_t [ENTRIES-1:0] late_base_q;
+  time_t [ENTRIES-1:0] deadline_base_q;
   time_t [ENTRIES-1:0] lead_edge_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
-      late_base_q[i] <= table_start_next[i] - key_q;
-      lead_edge_q[i] <= table_start_next[i] - time_t'(lead_q);
+      late_base_q[i]     <= table_start_next[i] - key_q;
+      deadline_base_q[i] <= table_start_next[i] - deadline_key_q;
+      lead_edge_q[i]     <= table_start_next[i] - time_t'(lead_q);
     end
   end
 
@@ -192,7 +198,7 @@ module hbl_us_grant_sched #(
     if (lost_sync) begin
       result.hit = 1'b0;
     end else if (table_insert) begin
-      if (sfc_low == table_insert_sfc_low) begin
+      if (table_insert_timed && sfc_low == table_insert_sfc_low) begin
         result.hit = 1'b1;
         result.age = '0;
       end else if (match.age < age_t'(ENTRIES)) begin
@@ -391,50 +397,78 @@ module hbl_us_grant_sched #(
 
   logic              waiting_q;
   logic              burst_valid_q;
+  logic              late_due_q;
   hbl_us_burst_t     burst_q;
   seq_t              wait_seq_q;
   time_t             wait_slack_q;
+  time_t             wait_deadline_q;
   logic              prev_valid_q;
   time_t             prev_end_q;
   time_t             prev_space_q;
+  time_t             next_end_q;
+  time_t             next_space_q;
   logic              issue_fire;
+  logic              late_fire;
+  logic              outcome_forced;
+  logic              outcome_forced_next;
   time_t             entry_start;
   time_t             entry_late;
+  time_t             entry_deadline;
   time_t             entry_edge;
   logic              present;
   time_t             slack;
+  time_t             deadline_slack;
   time_t             gap;
   time_t             spacing;
+  time_t             next_gap;
+  time_t             next_spacing;
   time_t             first_bit;
+  time_t             prev_age;
+  logic              prev_overlap;
+  logic              next_overlap;
+  logic              overlap;
   hbl_grant_status_e verdict;
   logic              flush_take;
   logic              flush_wait;
   logic              ring_room;
 
-  assign issue_fire = burst_valid_q && burst_ready;
-  assign norm_take  = !flushing_q && !flush_start && s2_valid_q && credits_q != '0 &&
-      (!waiting_q || issue_fire);
-  assign flush_take = flushing_q && !waiting_q && s2_valid_q;
-  assign flush_wait = flushing_q && waiting_q;
+  // an outcome that has waited long enough takes the port, so no verdict
+  // is given at its edge and the burst handshake is held off
+  assign issue_fire = burst_valid_q && !outcome_forced && burst_ready;
+  assign late_fire = late_due_q && !outcome_forced && !issue_fire;
+  assign norm_take  = !flushing_q && !flush_start && !outcome_forced_next && s2_valid_q &&
+      credits_q != '0 && (!waiting_q || issue_fire || late_fire);
+  assign flush_take = flushing_q && !outcome_forced_next && !waiting_q && s2_valid_q;
+  assign flush_wait = flushing_q && !outcome_forced_next && waiting_q;
   assign decide = norm_take || flush_take;
 
   always_comb begin
     present = s2_q.match.hit && s2_q.match.age < age_t'(ENTRIES);
     entry_start = '0;
     entry_late = '0;
+    entry_deadline = '0;
     entry_edge = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (s2_q.match.age == age_t'(i)) begin
-        entry_start = table_start[i];
-        entry_late  = late_base_q[i];
-        entry_edge  = lead_edge_q[i];
+        entry_start    = table_start[i];
+        entry_late     = late_base_q[i];
+        entry_deadline = deadline_base_q[i];
+        entry_edge     = lead_edge_q[i];
       end
     end
 
     first_bit = entry_start + s2_q.offset;
     slack = entry_late + s2_q.offset;
+    deadline_slack = entry_deadline + s2_q.offset;
+
+    // the previous burst is the one issued at this edge, if any
     gap = entry_edge + s2_q.offset - prev_end_q;
     spacing = first_bit - prev_space_q;
+    next_gap = entry_edge + s2_q.offset - next_end_q;
+    next_spacing = first_bit - next_space_q;
+    prev_overlap = prev_valid_q && (gap[US_TIME_BITS-1] || gap == '0 || spacing[US_TIME_BITS-1]);
+    next_overlap = next_gap[US_TIME_BITS-1] || next_gap == '0 || next_spacing[US_TIME_BITS-1];
+    overlap = issue_fire ? next_overlap : prev_overlap;
 
     if (!present || s2_q.bad_static) begin
       verdict = HBL_GRANT_BAD_FRAME;
@@ -442,8 +476,7 @@ module hbl_us_grant_sched #(
       verdict = HBL_GRANT_BAD_PROFILE;
     end else if (slack[US_TIME_BITS-1]) begin
       verdict = HBL_GRANT_LATE;
-    end else if (prev_valid_q && (gap[US_TIME_BITS-1] || gap == '0 ||
-                                   spacing[US_TIME_BITS-1])) begin
+    end else if (overlap) begin
       verdict = HBL_GRANT_OVERLAP;
     end else begin
       verdict = HBL_GRANT_ISSUED;
@@ -454,31 +487,45 @@ module hbl_us_grant_sched #(
 
   logic passed;
 
-  assign passed = norm_take && verdict == HBL_GRANT_ISSUED;
+  assign passed   = norm_take && verdict == HBL_GRANT_ISSUED;
+  assign prev_age = now - prev_end_q;
 
+  // a grant still held when its last issue time comes is answered LATE at
+  // that edge, or at the next free one if an outcome takes the port, and
+  // from then on it can no longer be issued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q     <= 1'b0;
       burst_valid_q <= 1'b0;
+      late_due_q    <= 1'b0;
       prev_valid_q  <= 1'b0;
     end else begin
       if (passed) begin
         waiting_q     <= 1'b1;
         burst_valid_q <= ring_room && (slack[US_TIME_BITS-1] || slack == '0);
-      end else if (issue_fire || flush_wait) begin
+        late_due_q    <= deadline_slack[US_TIME_BITS-1] || deadline_slack == '0;
+      end else if (issue_fire || late_fire || flush_wait) begin
         waiting_q     <= 1'b0;
         burst_valid_q <= 1'b0;
+        late_due_q    <= 1'b0;
       end else if (flush_start || flushing_q) begin
+        burst_valid_q <= 1'b0;
+        late_due_q    <= 1'b0;
+      end else if (late_due_q) begin
         burst_valid_q <= 1'b0;
       end else if (waiting_q) begin
         burst_valid_q <= burst_valid_q ||
             (ring_room && (wait_slack_q[US_TIME_BITS-1] || wait_slack_q == '0));
+        late_due_q <= wait_deadline_q[US_TIME_BITS-1] || wait_deadline_q == '0;
       end
 
+      // the previous burst is forgotten once its window has ended
       if (flush_start) begin
         prev_valid_q <= 1'b0;
-      end else if (passed) begin
+      end else if (issue_fire) begin
         prev_valid_q <= 1'b1;
+      end else if (!prev_age[US_TIME_BITS-1] && prev_age != '0) begin
+        prev_valid_q <= 1'b0;
       end
     end
   end
@@ -496,14 +543,24 @@ module hbl_us_grant_sched #(
       burst_q.lag     <= lag_late_q;
       wait_seq_q      <= s2_q.entry.seq;
       wait_slack_q    <= slack - time_t'(STEP);
-      prev_end_q      <= entry_start + s2_q.tail + extra_q;
-      prev_space_q    <= first_bit + time_t'(SPACING_BITS);
-    end else if (!wait_slack_q[US_TIME_BITS-1] && wait_slack_q != '0) begin
-      wait_slack_q <= wait_slack_q - time_t'(STEP);
+      wait_deadline_q <= deadline_slack - time_t'(STEP);
+      next_end_q      <= entry_start + s2_q.tail + extra_q;
+      next_space_q    <= first_bit + time_t'(SPACING_BITS);
+    end else begin
+      if (!wait_slack_q[US_TIME_BITS-1] && wait_slack_q != '0) begin
+        wait_slack_q <= wait_slack_q - time_t'(STEP);
+      end
+      if (!wait_deadline_q[US_TIME_BITS-1] && wait_deadline_q != '0) begin
+        wait_deadline_q <= wait_deadline_q - time_t'(STEP);
+      end
+    end
+    if (issue_fire) begin
+      prev_end_q   <= next_end_q;
+      prev_space_q <= next_space_q;
     end
   end
 
-  assign burst_valid = burst_valid_q;
+  assign burst_valid = burst_valid_q && !outcome_forced;
   assign burst       = burst_q;
 
   // rejections and flushed grants, registered for their verdict edge
@@ -513,6 +570,9 @@ module hbl_us_grant_sched #(
   logic              [GRANT_TAG_BITS-1:0] reject_tag_q;
   seq_t                                   reject_seq_q;
   logic                                   flush_q;
+  logic                                   reject_valid;
+  hbl_grant_status_e                      reject_status;
+  logic              [GRANT_TAG_BITS-1:0] reject_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,8 +600,13 @@ module hbl_us_grant_sched #(
     end
   end
 
-  assign flush       = flush_q;
-  assign verdict_out = reject_valid_q || issue_fire;
+  // a held grant past its last issue time shares the port with the others
+  assign reject_valid  = reject_valid_q || late_fire;
+  assign reject_status = reject_valid_q ? reject_status_q : HBL_GRANT_LATE;
+  assign reject_tag    = reject_valid_q ? reject_tag_q : burst_q.tag;
+
+  assign flush         = flush_q;
+  assign verdict_out   = reject_valid || issue_fire;
 
   // responses, counters and events
 
@@ -552,24 +617,26 @@ module hbl_us_grant_sched #(
       .Ring       (RING),
       .SeqBits    (SEQ_BITS)
   ) u_responses (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reject_valid   (reject_valid_q),
-      .reject_tag     (reject_tag_q),
-      .reject_status  (reject_status_q),
-      .issue          (issue_fire),
-      .issue_tag      (burst_q.tag),
-      .issue_bank     (burst_q.bank),
-      .issue_seq      (wait_seq_q),
-      .outcome_valid  (outcome_valid),
-      .outcome        (outcome),
-      .snapshot       (snapshot),
-      .room           (ring_room),
-      .grant_rsp_valid(grant_rsp_valid),
-      .grant_rsp      (grant_rsp),
-      .issued_banks   (issued_banks),
-      .counters       (counters),
-      .events         (events)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .reject_valid       (reject_valid),
+      .reject_tag         (reject_tag),
+      .reject_status      (reject_status),
+      .issue              (issue_fire),
+      .issue_tag          (burst_q.tag),
+      .issue_bank         (burst_q.bank),
+      .issue_seq          (wait_seq_q),
+      .outcome_valid      (outcome_valid),
+      .outcome            (outcome),
+      .snapshot           (snapshot),
+      .room               (ring_room),
+      .outcome_forced     (outcome_forced),
+      .outcome_forced_next(outcome_forced_next),
+      .grant_rsp_valid    (grant_rsp_valid),
+      .grant_rsp          (grant_rsp),
+      .issued_banks       (issued_banks),
+      .counters           (counters),
+      .events             (events)
   );
 
   always_comb begin
@@ -599,11 +666,16 @@ module hbl_us_grant_sched #(
   seq_t          take_seq_q;
   seq_t          verdict_seq_q;
   time_t         issue_time_q;
+  time_t         deadline_time_q;
   seq_t          verdict_seq;
   time_t         issue_margin;
+  time_t         deadline_margin;
+  logic          burst_kept;
 
-  assign verdict_seq  = reject_valid_q ? reject_seq_q : wait_seq_q;
+  assign verdict_seq = reject_valid_q ? reject_seq_q : wait_seq_q;
   assign issue_margin = now - issue_time_q;
+  assign deadline_margin = now - deadline_time_q - time_t'(STEP);
+  assign burst_kept = burst_valid_q && !issue_fire && !late_due_q && !flush_start && !flushing_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -614,7 +686,7 @@ module hbl_us_grant_sched #(
       verdict_seq_q <= '0;
     end else begin
       hold_q       <= grant_req_valid && !grant_req_ready;
-      burst_hold_q <= burst_valid && !burst_ready && !flush_start && !flushing_q;
+      burst_hold_q <= burst_kept;
       rejected_q   <= decide && !passed;
       if (s0_move) begin
         take_seq_q <= take_seq_q + 1'b1;
@@ -627,9 +699,10 @@ module hbl_us_grant_sched #(
 
   always_ff @(posedge clk) begin
     hold_req_q   <= grant_req;
-    burst_prev_q <= burst;
+    burst_prev_q <= burst_q;
     if (passed) begin
-      issue_time_q <= slack + now + time_t'(STEP);
+      issue_time_q    <= slack + now + time_t'(STEP);
+      deadline_time_q <= deadline_slack + now + time_t'(STEP);
     end
   end
 
@@ -663,9 +736,13 @@ module hbl_us_grant_sched #(
   assert property (@(posedge clk) disable iff (!rst_n) !issue_fire || !issue_margin[US_TIME_BITS-1])
   else $error("burst issued before its issue time");
 
+  ap_issue_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_fire || deadline_margin[US_TIME_BITS-1])
+  else $error("burst issued after its last issue time");
+
   ap_burst_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !burst_hold_q || (burst_valid && burst == burst_prev_q))
+      !burst_hold_q || (burst_valid_q && burst_q == burst_prev_q))
   else $error("burst dropped before its handshake");
 
   ap_reject_edge :
@@ -686,9 +763,8 @@ module hbl_us_grant_sched #(
   ));
 
   ap_burst_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      burst_valid && !burst_ready && !flush_start && !flushing_q |=> burst_valid && $stable(
-      burst
+  assert property (@(posedge clk) disable iff (!rst_n) burst_kept |=> burst_valid_q && $stable(
+      burst_q
   ))
   else $error("burst dropped before its handshake");
 

@@ -22,6 +22,8 @@ module hbl_us_responses #(
     input  hbl_pkg::hbl_us_outcome_t                                 outcome,
     input  logic                                                     snapshot,
     output logic                                                     room,
+    output logic                                                     outcome_forced,
+    output logic                                                     outcome_forced_next,
     output logic                                                     grant_rsp_valid,
     output grant_rsp_t                                               grant_rsp,
     output logic                       [                        1:0] issued_banks,
@@ -33,9 +35,13 @@ module hbl_us_responses #(
 
   localparam int unsigned RING = Ring;
   localparam int unsigned RING_BITS = $clog2(RING);
+  localparam int unsigned STAMP_BITS = 4;
+  localparam int unsigned PATIENCE = 8;
+  localparam int unsigned AGE_MAX = PATIENCE + 1;
 
   typedef logic [RING_BITS-1:0] ring_ptr_t;
   typedef logic [RING_BITS:0] ring_count_t;
+  typedef logic [STAMP_BITS-1:0] stamp_t;
 
   // issued grants until their outcome has left
 
@@ -43,6 +49,9 @@ module hbl_us_responses #(
   logic            [RING-1:0][GRANT_TAG_BITS-1:0] ring_tag_q;
   logic            [RING-1:0]                     ring_bank_q;
   hbl_us_outcome_t [RING-1:0]                     ring_outcome_q;
+  stamp_t          [RING-1:0]                     ring_stamp_q;
+  stamp_t                                         stamp_q;
+  logic                                           forced_q;
   ring_ptr_t                                      push_ptr_q;
   ring_ptr_t                                      outcome_ptr_q;
   ring_ptr_t                                      pop_ptr_q;
@@ -54,7 +63,7 @@ module hbl_us_responses #(
   ring_count_t                                    ring_count_next;
 
   assign verdict         = reject_valid || issue;
-  assign pop             = !verdict && outcomes_q != '0;
+  assign pop             = forced_q || (!verdict && outcomes_q != '0);
   assign ring_count_next = ring_count_q + ring_count_t'(issue) - ring_count_t'(pop);
 
   // outcomes wait for the end of their packet, so a slow payload source can
@@ -69,7 +78,11 @@ module hbl_us_responses #(
       pop_ptr_q     <= '0;
       ring_count_q  <= '0;
       outcomes_q    <= '0;
+      stamp_q       <= '0;
+      forced_q      <= 1'b0;
     end else begin
+      stamp_q  <= stamp_q + 1'b1;
+      forced_q <= outcome_forced_next;
       if (issue) begin
         ring_valid_q[push_ptr_q] <= 1'b1;
         push_ptr_q               <= push_ptr_q + 1'b1;
@@ -93,8 +106,31 @@ module hbl_us_responses #(
     end
     if (outcome_valid) begin
       ring_outcome_q[outcome_ptr_q] <= outcome;
+      ring_stamp_q[outcome_ptr_q]   <= stamp_q;
     end
   end
+
+  // outcome priority
+
+  // the stamps are taken modulo 16, which is safe because no outcome waits
+  // more than nine edges
+  ring_ptr_t second_ptr;
+  stamp_t    head_age;
+  stamp_t    second_age;
+
+  assign second_ptr = pop_ptr_q + 1'b1;
+  assign head_age   = stamp_q - ring_stamp_q[pop_ptr_q];
+  assign second_age = stamp_q - ring_stamp_q[second_ptr];
+
+  always_comb begin
+    if (pop) begin
+      outcome_forced_next = outcomes_q > ring_count_t'(1) && second_age >= stamp_t'(PATIENCE);
+    end else begin
+      outcome_forced_next = outcomes_q != '0 && head_age >= stamp_t'(PATIENCE);
+    end
+  end
+
+  assign outcome_forced = forced_q;
 
   always_comb begin
     issued_banks = '0;
@@ -105,7 +141,7 @@ module hbl_us_responses #(
     end
   end
 
-  // response port, verdicts first
+  // response port, verdicts first unless an outcome has waited too long
 
   // ISSUED goes out at the handshake edge itself, so the port follows
   // burst_ready through this multiplexer rather than from a register
@@ -183,6 +219,18 @@ module hbl_us_responses #(
   ap_one_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) !(reject_valid && issue))
   else $error("two verdicts at one edge");
+
+  ap_forced_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(forced_q && verdict))
+  else $error("verdict on the port of a forced outcome");
+
+  ap_outcome_patience :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || head_age <= stamp_t'(AGE_MAX))
+  else $error("outcome waited more than nine edges");
+
+  ap_outcome_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !outcome_valid || outcomes_q < ring_count_t'(RING))
+  else $error("outcome FIFO overflow");
 
   ap_ring_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !issue || ring_count_q < ring_count_t'(RING))

@@ -21,9 +21,10 @@ module tb_us_grant_sched #(
   localparam int RESPONSE_DEFAULT = 348_365;
   localparam int ISSUE_LEAD_DEFAULT = 8192;
   localparam int RANDOM_FRAMES = 10;
-  localparam int RING_NEED = 2 * ((MAX_GRANTS > BUILDER_BURSTS) ? MAX_GRANTS : BUILDER_BURSTS);
   // issued grants that may lack their outcome response before issue waits
-  localparam int RING = 2 ** $clog2(RING_NEED);
+  localparam int RING = 32;
+  // an outcome this many edges after its arrival takes the port from a verdict
+  localparam int OUTCOME_FORCE = 9;
   localparam int FEC_LENGTHS[8] = '{1, 57, 58, 59, 116, 117, 580, 1000};
   localparam longint TIME_MOD = 64'd1 << US_TIME_BITS;
   localparam longint LINE_MOD = 64'd1 << (US_TIME_BITS + 2);
@@ -146,6 +147,7 @@ module tb_us_grant_sched #(
     hbl_grant_status_e status;
     longint u0;
     longint issue_time;
+    longint deadline;
     longint end_bit;
     logic bank;
     int lead;
@@ -193,6 +195,7 @@ module tb_us_grant_sched #(
   longint verdict_edge[int];
 
   bit waiting;
+  bit wait_late;
   grant_t wait_grant;
   check_t wait_check;
   bit flush_wait_ref;
@@ -222,6 +225,7 @@ module tb_us_grant_sched #(
   bit ready_drops;
   bit outcome_hold;
   longint last_out_edge;
+  longint ready_block_until;
 
   int count_status[hbl_grant_status_e];
   int count_mismatch;
@@ -230,6 +234,8 @@ module tb_us_grant_sched #(
   int event_mismatch;
   int ambiguous;
   int outcome_delayed;
+  int outcome_forced;
+  int held_late;
   int full_blocked;
   int flushed_gaps;
   int both_banks;
@@ -256,13 +262,13 @@ module tb_us_grant_sched #(
     seen  = 0;
     start = 0;
     for (int i = frames.size() - 1; i >= 0; i--) begin
-      if (frames[i].info_edge >= t || !frames[i].ok) begin
+      if (frames[i].info_edge >= t) begin
         continue;
       end
       if (frames[i].info_edge <= last_clear || seen >= ENTRIES) begin
         break;
       end
-      if (frames[i].sfc_low == sfc_low) begin
+      if (frames[i].ok && frames[i].sfc_low == sfc_low) begin
         start = frames[i].start;
         return 1'b1;
       end
@@ -280,6 +286,7 @@ module tb_us_grant_sched #(
     result.lag = int'(ctrl.lag);
     result.u0 = 0;
     result.issue_time = 0;
+    result.deadline = 0;
     result.end_bit = 0;
     if (!find_frame(
             grant.req.sfc_low, table_time, frame_start
@@ -295,6 +302,7 @@ module tb_us_grant_sched #(
     repeats = int'(profiles[result.bank][grant.req.profile].repeats);
     result.u0 = frame_start + 32 * longint'(grant.req.start);
     result.issue_time = result.u0 - longint'(result.lead) - longint'(ctrl.issue_lead);
+    result.deadline = result.u0 - longint'(result.lead) - longint'(ISSUE_LEAD_MIN);
     result.end_bit = result.u0 + burst_bits(repeats, int'(grant.req.length), grant.req.fec_on) - 1 +
         longint'(result.lag);
     if (result.issue_time < check_edge * STEP) begin
@@ -388,6 +396,7 @@ module tb_us_grant_sched #(
         bit rsp_verdict;
         bit handshake;
         bit expect_ready;
+        bit forced;
         int active_windows;
 
         edge_n++;
@@ -449,6 +458,15 @@ module tb_us_grant_sched #(
         rsp_verdict = grant_rsp_valid && is_verdict(grant_rsp.status);
         handshake = burst_valid && burst_ready;
 
+        // an outcome that has waited long enough owns the port at this edge
+        forced = arrived.size() != 0 && arrived[0].arrival + longint'(OUTCOME_FORCE) <= edge_n;
+        if (forced) begin
+          outcome_forced++;
+          if (!grant_rsp_valid || rsp_verdict) begin
+            fail("outcome that waited 8 edges not on the port");
+          end
+        end
+
         // flush
         if (flush) begin
           flush_pulses++;
@@ -466,6 +484,7 @@ module tb_us_grant_sched #(
             flush_wait_ref = 1'b1;
             flush_wait_bank = wait_check.bank;
             waiting = 1'b0;
+            wait_late = 1'b0;
           end
           foreach (pending[i]) begin
             flushing.push_back(pending[i]);
@@ -515,16 +534,28 @@ module tb_us_grant_sched #(
           end
         end else begin
           if (waiting) begin
-            if (edge_n * STEP >= wait_check.issue_time && burst_ready &&
-                held.size() + arrived.size() < RING) begin
+            if (forced) begin
+              if (edge_n * STEP >= wait_check.deadline) begin
+                wait_late = 1'b1;
+              end
+            end else if (!wait_late && edge_n * STEP >= wait_check.issue_time && burst_ready &&
+                         held.size() + arrived.size() < RING) begin
               expect_verdict = 1'b1;
               expect_issue   = 1'b1;
               expect_grant   = wait_grant;
               expect_status  = HBL_GRANT_ISSUED;
               expect_check   = wait_check;
+            end else if (wait_late || edge_n * STEP >= wait_check.deadline) begin
+              expect_verdict = 1'b1;
+              expect_grant   = wait_grant;
+              expect_status  = HBL_GRANT_LATE;
+              expect_check   = wait_check;
+              waiting        = 1'b0;
+              wait_late      = 1'b0;
+              held_late++;
             end
           end else if (pending.size() != 0 && edge_n >= pending[0].accepted + longint'(CHECK_LATENCY) &&
-                     edge_n > last_verdict) begin
+                     edge_n > last_verdict && !forced) begin
             check_t fresh;
             check_t stale;
             check_t chosen;
@@ -543,6 +574,7 @@ module tb_us_grant_sched #(
             end
             if (chosen.status == HBL_GRANT_ISSUED) begin
               waiting = 1'b1;
+              wait_late = 1'b0;
               wait_grant = grant;
               wait_check = chosen;
               if (edge_n * STEP >= chosen.issue_time && burst_ready &&
@@ -552,6 +584,13 @@ module tb_us_grant_sched #(
                 expect_grant   = grant;
                 expect_status  = HBL_GRANT_ISSUED;
                 expect_check   = chosen;
+              end else if (edge_n * STEP >= chosen.deadline) begin
+                expect_verdict = 1'b1;
+                expect_grant   = grant;
+                expect_status  = HBL_GRANT_LATE;
+                expect_check   = chosen;
+                waiting        = 1'b0;
+                held_late++;
               end
             end else begin
               expect_verdict = 1'b1;
@@ -661,7 +700,8 @@ module tb_us_grant_sched #(
             active_windows++;
           end
         end
-        burst_ready <= active_windows < BUILDER_BURSTS && !(ready_drops && $urandom % 5 == 0);
+        burst_ready <= active_windows < BUILDER_BURSTS && !(ready_drops && $urandom % 5 == 0) &&
+            edge_n + 1 >= ready_block_until;
 
         if (held.size() != 0 && held[0].out_edge <= edge_n + 1) begin
           arrived_t entry;
@@ -701,8 +741,10 @@ module tb_us_grant_sched #(
           frame.sfc_low = sfc_next[7:0];
           frame.ok = 1'b0;
           frames.push_back(frame);
-          frame_mark_edge = edge_n + 1 + longint'(MARK_LATENCY);
-          frame_info_edge = frame_mark_edge + 1 + longint'(int'($urandom % (64 - MARK_LATENCY)));
+          // the mark flop is loaded MARK_LATENCY edges after the PSync word, and
+          // the scheduler samples it at the edge after
+          frame_mark_edge = edge_n + 2 + longint'(MARK_LATENCY);
+          frame_info_edge = frame_mark_edge + 1 + longint'(int'($urandom % (63 - MARK_LATENCY)));
           next_psync += longint'(FRAME_EDGES);
         end
         if (edge_n + 1 == frame_mark_edge) begin
@@ -1313,7 +1355,7 @@ module tb_us_grant_sched #(
 
   // outcomes held back until RING grants are unanswered, so that the next
   // issue waits for the first outcome response
-  task automatic ring_fill();
+  task automatic ring_fill(bit past_deadline);
     hbl_grant_req_t req;
     int frame;
     int start;
@@ -1321,7 +1363,10 @@ module tb_us_grant_sched #(
     int step_words;
     longint span;
     longint release_edge;
+    longint deadline;
     wait_idle();
+    ctrl.issue_lead = ISSUE_LEAD_BITS'(20_000);
+    wait_frame();
     frame = newest_frame();
     start = early_start(frame, 4000);
     // spread the bursts so that the builder never holds all its windows
@@ -1330,6 +1375,8 @@ module tb_us_grant_sched #(
     step_words = int'(ceil_div(span / longint'(int'(BUILDER_BURSTS / 2)) + 8 * W, 32));
     if (start + (RING + 2) * step_words >= FW) begin
       fail("ring fill set-up");
+      ctrl.issue_lead = ISSUE_LEAD_BITS'(ISSUE_LEAD_DEFAULT);
+      return;
     end
     outcome_hold = 1'b1;
     first_id = next_id;
@@ -1344,21 +1391,177 @@ module tb_us_grant_sched #(
     if (held.size() != RING || verdict_status.exists(first_id + RING)) begin
       fail("issue went on with every ring entry unanswered");
     end
+    if (past_deadline) begin
+      deadline = frames[frame].start + 32 * longint'(int'(start + RING * step_words)) -
+          longint'(ctrl.lead) - longint'(ISSUE_LEAD_MIN);
+      while (edge_n * STEP < deadline + 4 * STEP) begin
+        @(negedge clk);
+      end
+    end
     outcome_hold = 1'b0;
     release_edge = edge_n + 2;
     foreach (held[i]) begin
       held[i].out_edge = release_edge + longint'(i);
     end
     last_out_edge = release_edge + longint'(held.size());
-    check_status(first_id + RING, HBL_GRANT_ISSUED, "grant held by the full ring");
-    if (verdict_edge[first_id+RING] <= release_edge) begin
-      fail("grant issued before the first outcome response");
+    if (past_deadline) begin
+      check_status(first_id + RING, HBL_GRANT_LATE,
+                   "grant held by the full ring past its deadline");
+      if (verdict_edge[first_id+RING] != ceil_div(deadline, longint'(STEP))) begin
+        fail("held grant not answered LATE at its last issue edge");
+      end
+    end else begin
+      check_status(first_id + RING, HBL_GRANT_ISSUED, "grant held by the full ring");
+      if (verdict_edge[first_id+RING] <= release_edge) begin
+        fail("grant issued before the first outcome response");
+      end
     end
+    wait_idle();
+    ctrl.issue_lead = ISSUE_LEAD_BITS'(ISSUE_LEAD_DEFAULT);
+  endtask
+
+  // a passed grant the builder cannot take by u0 - lead - 4,096 is LATE at
+  // that edge, and ISSUED if room comes exactly then
+  task automatic deadline_test(int release_offset);
+    hbl_grant_req_t req;
+    int frame;
+    int id;
+    longint u0;
+    longint deadline_edge;
+    hbl_grant_status_e want;
+    wait_idle();
+    frame = newest_frame();
+    req = plain_grant(frame, early_start(frame, 2000), 2);
+    u0 = frames[frame].start + 32 * longint'(req.start);
+    deadline_edge = ceil_div(u0 - longint'(ctrl.lead) - longint'(ISSUE_LEAD_MIN), longint'(STEP));
+    ready_block_until = deadline_edge + longint'(release_offset);
+    id = submit(req, 0);
+    wait_verdict(id);
+    want = (release_offset <= 0) ? HBL_GRANT_ISSUED : HBL_GRANT_LATE;
+    check_status(id, want, $sformatf("held issue, room from %0d", release_offset));
+    if (verdict_edge[id] != deadline_edge && !(want == HBL_GRANT_ISSUED && release_offset < 0)) begin
+      fail($sformatf(
+           "held issue: verdict at %0d, last issue edge %0d", verdict_edge[id], deadline_edge));
+    end
+    ready_block_until = 0;
+    wait_idle();
+  endtask
+
+  // a frame whose SFC failed HEC takes a slot, and the newest frame wins
+  // an sfc_low shared with an older one
+  task automatic frame_slot_test();
+    hbl_grant_req_t req;
+    int failed;
+    int id;
+    int alias_frame;
+    logic [SFC_BITS-1:0] resume;
+    wait_idle();
+    frame_sfc_fail_percent = 100;
+    wait_frame();
+    frame_sfc_fail_percent = 0;
+    failed = frames.size() - 1;
+    if (frames[failed].ok) begin
+      fail("frame slot set-up");
+    end
+    req = plain_grant(failed - ENTRIES, 0, 1);
+    id  = submit(req, 0);
+    req = plain_grant(failed - (ENTRIES - 1), 0, 1);
+    void'(submit(req, 0));
+    req = plain_grant(failed, 0, 1);
+    void'(submit(req, 0));
+    check_status(id, HBL_GRANT_BAD_FRAME, "frame pushed out by a failed-HEC frame");
+    check_status(id + 1, HBL_GRANT_LATE, "oldest frame beside a failed-HEC frame");
+    check_status(id + 2, HBL_GRANT_BAD_FRAME, "failed-HEC frame");
+
+    alias_frame = frames.size() - 2;
+    resume = sfc_next + 1'b1;
+    sfc_next = {sfc_next[SFC_BITS-1:SFC_LOW_BITS], frames[alias_frame].sfc_low};
+    wait_frame();
+    sfc_next = resume;
+    if (frames[frames.size()-1].sfc_low != frames[alias_frame].sfc_low) begin
+      fail("alias set-up");
+    end
+    req = plain_grant(frames.size() - 1, early_start(frames.size() - 1, 2000), 2);
+    id  = submit(req, 0);
+    check_status(id, HBL_GRANT_ISSUED, "newest of two frames with one sfc_low");
+    wait_idle();
+  endtask
+
+  // back-to-back verdicts with an outcome arriving among them
+  task automatic forced_outcome_test();
+    hbl_grant_req_t req;
+    int frame;
+    int id;
+    int first_id;
+    int forced_before;
+    longint target;
+    // a queue shorter than a run of nine verdicts never keeps an outcome waiting
+    if (DEPTH < 30) begin
+      return;
+    end
+    wait_idle();
+    frame = newest_frame();
+    req = plain_grant(frame, early_start(frame, 1000), 2);
+    id = submit(req, 0);
+    check_status(id, HBL_GRANT_ISSUED, "forced outcome, burst");
+    held[0].out_edge = NEVER;
+    first_id = next_id;
+    for (int i = 0; i < 30; i++) begin
+      req = plain_grant(frame, 0, 0);
+      id  = submit(req, 0);
+    end
+    wait_accepted(first_id);
+    target = accept_edge[first_id] + 12;
+    held[0].out_edge = target;
+    last_out_edge = target;
+    forced_before = outcome_forced;
+    wait_idle();
+    if (outcome_forced - forced_before != 1) begin
+      fail("forced outcome: outcome not forced onto the port");
+    end
+    for (int i = first_id; i <= id; i++) begin
+      if (verdict_edge[i] == target + longint'(OUTCOME_FORCE)) begin
+        fail("forced outcome: verdict at the outcome edge");
+      end
+    end
+    if (verdict_edge[id] != accept_edge[first_id] + longint'(CHECK_LATENCY) + 30) begin
+      fail($sformatf(
+           "forced outcome: last verdict at %0d, expected %0d",
+           verdict_edge[id],
+           accept_edge[first_id] + longint'(CHECK_LATENCY) + 30
+           ));
+    end
+  endtask
+
+  // after half the time base has gone by, the last burst no longer counts
+  task automatic idle_wrap_test();
+    hbl_grant_req_t req;
+    int frame;
+    int id;
+    int start;
+    wait_idle();
+    if (!prev_valid) begin
+      fail("idle wrap set-up");
+    end
+    while (edge_n * STEP < prev_end + (longint'(1) << (US_TIME_BITS - 1)) - 8192) begin
+      @(negedge clk);
+    end
+    frame = newest_frame();
+    start = early_start(frame, 2000);
+    while (start >= FW - 10) begin
+      wait_frame();
+      frame = newest_frame();
+      start = early_start(frame, 2000);
+    end
+    req = plain_grant(frame, start, 2);
+    id  = submit(req, 0);
+    check_status(id, HBL_GRANT_ISSUED, "grant half the time base after the last burst");
     wait_idle();
   endtask
 
   task automatic random_traffic(int frame_count);
     ready_drops = 1'b1;
+    frame_sfc_fail_percent = 10;
     for (int f = 0; f < frame_count; f++) begin
       wait_frame();
       wait_edges(int'($urandom % 400));
@@ -1377,6 +1580,7 @@ module tb_us_grant_sched #(
     end
     wait_idle();
     ready_drops = 1'b0;
+    frame_sfc_fail_percent = 0;
     ctrl.lead = 64;
     ctrl.lag = 64;
     ctrl.profile_count = 4'(PROFILES);
@@ -1416,6 +1620,10 @@ module tb_us_grant_sched #(
     ready_drops = 0;
     outcome_hold = 0;
     last_out_edge = 0;
+    ready_block_until = 0;
+    wait_late = 0;
+    outcome_forced = 0;
+    held_late = 0;
     count_mismatch = 0;
     event_rejected = 0;
     event_underrun = 0;
@@ -1479,7 +1687,14 @@ module tb_us_grant_sched #(
       gap_boundary(1, FEC_LENGTHS[i], 1'b1);
     end
     collision_test();
-    ring_fill();
+    forced_outcome_test();
+    for (int offset = -1; offset <= 1; offset++) begin
+      deadline_test(offset);
+    end
+    frame_slot_test();
+    idle_wrap_test();
+    ring_fill(1'b0);
+    ring_fill(1'b1);
     queue_fill();
     random_traffic(RANDOM_FRAMES);
     flush_test(1'b0);
@@ -1518,6 +1733,9 @@ module tb_us_grant_sched #(
     if (outcome_delayed == 0) begin
       fail("no outcome met a verdict at the same edge");
     end
+    if ((DEPTH >= 30 && outcome_forced == 0) || held_late == 0) begin
+      fail("no forced outcome or no held grant answered LATE");
+    end
     if (full_blocked == 0) begin
       fail("the queue never filled");
     end
@@ -1532,8 +1750,9 @@ module tb_us_grant_sched #(
         count_status[HBL_GRANT_BAD_FRAME], count_status[HBL_GRANT_BAD_PROFILE],
         count_status[HBL_GRANT_FLUSHED], count_status[HBL_GRANT_ABANDONED]);
     $display(
-        "us_sched build %0d: %0d edges, %0d ambiguous table checks, %0d delayed outcomes, %0d flush gaps, %0d edges with both banks in use",
-        BUILD, edge_n, ambiguous, outcome_delayed, flushed_gaps, both_banks);
+        "us_sched build %0d: %0d edges, %0d ambiguous table checks, %0d delayed outcomes, %0d forced outcomes, %0d held grants LATE, %0d flush gaps, %0d edges with both banks in use",
+        BUILD, edge_n, ambiguous, outcome_delayed, outcome_forced, held_late, flushed_gaps,
+        both_banks);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
