@@ -359,10 +359,12 @@ module hbl_us_burst_builder #(
   );
 
 `ifndef SYNTHESIS
+  // the scheduler can withdraw an offered burst that turned late, but never
+  // change one it keeps offering
   ap_burst_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_valid && !burst_ready && !flush |=> burst_valid || flush)
-  else $error("burst withdrawn before it was taken");
+      burst_valid && !burst_ready && !flush ##1 burst_valid |-> $stable(burst))
+  else $error("offered burst changed before it was taken");
 
   ap_held_limit :
   assert property (@(posedge clk) disable iff (!rst_n) (issue_q - ended_q) <= ptr_t'(SLOTS))
