@@ -810,7 +810,8 @@ fewer than eight issued bursts whose ``tx_en`` window has not ended and
 fewer than 32 issued grants wait for their outcome. A grant that passed its
 checks but has not been issued by the first edge v with
 tau(v) >= u0 - ``lead`` - 4,096 (because the block held eight bursts or 32
-grants waiting for their outcome) is rejected LATE at that edge instead. The ``lead`` and ``lag`` in force at c(k),
+grants waiting for their outcome) is rejected LATE at that edge, or at the
+next edge free of an outcome, instead. The ``lead`` and ``lag`` in force at c(k),
 and the profile bank active at c(k), are used for the grant's burst.
 Because the burst window of an issued grant must end before the next one
 begins, and each burst begins at least 8W upstream bits after the previous
