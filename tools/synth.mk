@@ -3,8 +3,9 @@
 # the includer keeps its own default goal
 synth_default_goal := $(.DEFAULT_GOAL)
 
-SYNTH_BUILDS ?= xgspon_w32 xgspon_w64
-SYNTH_OUT ?= build/synth
+SYNTH_BUILDS ?= xgpon_w32 xgpon_w64 xgspon_w32 xgspon_w64
+# OUT comes from the command line here, as the includer sets its default later
+SYNTH_OUT ?= $(or $(OUT),build)/synth
 SYNTH_THREADS ?= 2
 SYNTH_SDC ?= syn/constraints.sdc
 SYNTH_RTL_LIST ?= rtl/hbl_onu_phy.f
@@ -34,9 +35,19 @@ SYNTH_UNITS := \
 	rs_correct:u_onu_phy.u_rs_decoder.u_correct \
 	delivery:u_onu_phy.u_ds_delivery \
 	stats:u_onu_phy.u_ds_stats \
+	grant_sched:u_onu_phy.u_us_grant_sched \
+	frame_table:u_onu_phy.u_us_grant_sched.u_frame_table \
+	responses:u_onu_phy.u_us_grant_sched.u_responses \
+	burst_builder:u_onu_phy.u_us_burst_builder \
+	payload:u_onu_phy.u_us_burst_builder.u_payload \
+	burst_gen:u_onu_phy.u_us_burst_builder.u_gen \
+	tx_output:u_onu_phy.u_us_burst_builder.u_output \
+	rs_encoder:u_onu_phy.u_us_burst_builder.u_gen.u_encoder \
+	tod:u_onu_phy.u_tod \
 	regs_cdc:u_onu_phy.u_regs \
 	regs_apb:u_onu_phy.u_regs.u_apb \
-	regs_line:u_onu_phy.u_regs.u_line
+	regs_line:u_onu_phy.u_regs.u_line \
+	regs_profiles:u_onu_phy.u_regs.u_line.u_profiles
 
 # the build wrapper takes the build's index in hbl_pkg::build_cfg(), which
 # the includer gives as $(call build_index,BUILD)
