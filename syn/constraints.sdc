@@ -13,7 +13,10 @@ create_clock -name pclk -period $apb_period [get_ports pclk]
 set_clock_uncertainty -setup 50 [get_clocks {clk_line pclk}]
 set_clock_uncertainty -hold 20 [get_clocks {clk_line pclk}]
 
-# the two domains meet only through synchronizers and the register handshake
+# the two domains meet only through synchronizers, the register handshake and
+# the clock-stop force. The force is set from pclk and gates tx_en with no line
+# clock edge, because the line clock has stopped when it matters. These groups
+# leave that path untimed, so it needs no exception of its own.
 set_clock_groups -asynchronous -group [get_clocks clk_line] -group [get_clocks pclk]
 
 # port budgets
