@@ -26,14 +26,16 @@ First review
      - Each frame-time table entry stores its frame's upstream start, taken
        with the delay latched at that PSBd, and every grant is timed from
        its own entry.
-     - Not written: the upstream path is not built.
+     - ``us_eqd_change`` (delay changed up and down with grants of several
+       frames pending, every first bit checked) and ``us_random``.
    * - DR-2
      - high
      - The payload stream had no delimiter per grant, so one rejected,
        flushed or underrun grant shifted the payload of every later burst.
      - One TLAST-delimited packet per grant, each sent or discarded exactly
        once, with a length mismatch flagged.
-     - Not written: the upstream path is not built.
+     - ``us_payload_errors``, ``us_rejected_between`` and ``us_underrun``
+       (each later burst checked bit for bit).
    * - DR-3
      - high
      - The truncate mark travelled with the codeword in which the signal was
@@ -50,13 +52,15 @@ First review
      - Each grant records the bank it was checked with. A commit applies to
        later head checks and reads as pending while a referenced bank is in
        use.
-     - Not written: the upstream path is not built.
+     - ``us_profile_commit`` and the burst builder testbench (both banks).
    * - DR-5
      - medium
      - Bursts were answered at hand-over, so a later loss of signal or
        underrun could not be reported or was reported twice.
      - A grant's outcome is reported once it is final, in queue order.
-     - Not written: the upstream path is not built.
+     - Every top-level upstream test checks one verdict and at most one
+       outcome per grant, in order; ``us_loss`` covers loss of sync during
+       a burst. The formal proof of the queue is not written yet.
    * - DR-6
      - medium
      - The SFC prediction followed the last accepted SFC, so one discarded
@@ -66,15 +70,16 @@ First review
        restarts at the first valid SFC after sync. A missed capture is
        reported.
      - ``ds_psbd`` (three-flip SFC followed by valid frames, wraparound,
-       real jump). The capture part is not written: the time-of-day unit is
-       not built.
+       real jump) and ``tod_sfc_edges`` (a capture programmed on a discarded
+       superframe).
    * - DR-7
      - high
      - With a payload stream of W bits, every source gap during a burst had
        to be covered by prefetch, about 124 kbit for a full-frame grant.
      - The payload stream is 2W bits wide, so the source refills at twice
        the line rate.
-     - Not written: the upstream path is not built.
+     - ``us_duty`` (random gaps at the stated minimum and below it), the
+       burst builder testbench and ``us_random``.
    * - DR-8
      - medium
      - The decoder's delay buffer did not fit a 128-row macro at W = 32, and
@@ -82,14 +87,15 @@ First review
      - The buffer holds data only, two 32-bit words share a row, and the
        sideband is regenerated.
      - The RS decoder testbench with the macro's simulation model, both
-       widths. The synthesis check of one macro per build is not run yet.
+       widths, and ``make synth``.
    * - DR-9
      - medium
      - Two bursts less than a word apart need one transmit word holding the
        tail of one and the head of the next.
      - The output stage shifts tail and head separately and merges them
        under bit masks.
-     - Not written: the upstream path is not built.
+     - ``us_two_per_word`` (every relative bit position, both widths, both
+       modes) and the burst builder testbench.
    * - DR-10
      - medium
      - Four candidates could all be taken by decoys, delaying sync past the
@@ -120,7 +126,7 @@ Second review
        frame, such a grant is rejected as BAD_FRAME, and transmit enable
        stays low until sync is declared again. The rule is in the
        specification.
-     - Not written: the upstream path is not built. Listed in the test plan.
+     - ``us_loss`` (a grant for a frame received before the loss).
    * - SR-2
      - high
      - A rejected grant's packet sits between two valid grants' packets on
@@ -129,7 +135,8 @@ Second review
      - Each grant gets an ISSUED or rejection verdict when checked at the
        head, and the source sends packets for issued grants only. The rule
        is in the specification.
-     - Not written: the upstream path is not built. Listed in the test plan.
+     - ``us_rejected_between`` (a rejected 60,000-byte grant between two
+       bursts 1 µs apart).
    * - SR-3
      - high
      - When the recovered clock stops, a line-domain APB access waits
@@ -137,8 +144,10 @@ Second review
      - APB accesses time out after 64 ``pclk`` cycles with PSLVERR and a
        pending status. Forcing transmit enable low from the APB domain is
        specified for the upstream path.
-     - ``line_clock_stop`` and the register unit testbench. The transmit
-       enable part is not written: the upstream path is not built.
+     - ``line_clock_stop``, ``us_clock_stop`` and the register unit
+       testbench. The harness samples ``tx_en`` at line clock edges only, so
+       ``us_clock_stop`` checks the force through ``CDC_STATUS.line_stopped``
+       and ``tx_en`` at every edge after the restart.
    * - SR-4
      - medium
      - After a line reset, the source carries on with a half-sent packet,
@@ -146,8 +155,9 @@ Second review
      - A line reset cancels every outstanding grant and packet without a
        response. ``line_active`` reports the reset, and the source restarts
        with a new packet.
-     - ``line_active`` is checked by the reset tests. The packet rule is not
-       written: the upstream path is not built.
+     - ``us_line_reset`` (cancelled grants get no response, and a grant, a
+       payload beat and an access in the first cycle after the reset) and
+       the reset tests for ``line_active``.
    * - SR-5
      - high
      - Syndromes with S0 = 1 and all others 0, made by 32 errors, give a
@@ -184,7 +194,7 @@ integrated, and the text was changed for each case below.
        train underran.
      - The source rule counts words, at least 8 x 2W/32 words in every 16
        cycles with ``s_axis_tready`` high.
-     - Listed in the test plan.
+     - ``us_duty`` (13-word packet train).
    * - UR-2
      - high
      - After a 10 µs stop of the line clock, the time base had lost about
@@ -193,13 +203,13 @@ integrated, and the text was changed for each case below.
      - A detected stop is taken as loss of signal when the clock resumes,
        which flushes the upstream path and drops the frame timing, and a
        sticky ``CDC_STATUS.stopped`` bit records it.
-     - Listed in the test plan.
+     - ``us_clock_stop`` and ``line_clock_stop``.
    * - UR-3
      - high
      - An APB reset during a stop of the line clock lifted the APB-side force
        on ``tx_en`` and left the laser on while ``presetn`` was low.
      - The stop detector is reset by the line reset only.
-     - Listed in the test plan.
+     - ``line_clock_stop`` and the register unit testbench (APB reset during a stop).
    * - UR-4
      - high
      - Four milliseconds after the last burst p, the modular comparison with
@@ -208,31 +218,31 @@ integrated, and the text was changed for each case below.
      - The block forgets p once its window has ended. This is equivalent to
        the specification's rule, because a grant that is not LATE starts
        more than 4,096 bits after that.
-     - Listed in the test plan.
+     - ``us_review_idle`` (an idle period past 2^25 upstream bits).
    * - UR-5
      - medium
      - With one valid grant and seven rejected ones repeating, a verdict was
        due at every edge and no outcome could ever be given.
      - An outcome that has waited 8 edges takes the port. The check edge
        c(k) is defined as the first edge free of an outcome.
-     - Listed in the test plan.
+     - The grant scheduler testbench (a verdict and an outcome due at one edge).
    * - UR-6
      - medium
      - After a backward SFC jump the frame table held one SFC low byte
        twice, and a grant for the new frame was timed from the old one.
      - A new entry removes an older one with the same low byte, and a frame
        that fails HEC still takes a slot.
-     - Listed in the test plan.
+     - ``us_review_cases`` (a backward SFC jump with grants pending).
    * - UR-7
      - medium
      - A change of the XG-PON strobe phase mid-burst asked for ``tx_en`` 0 on
        a word the block had already presented.
      - The first word of the new phase is the old one's, then ``tx_en`` is 0
        for four strobes and the held bursts are abandoned.
-     - Listed in the test plan.
+     - The burst builder testbench (phase changes idle and mid-burst).
    * - UR-8
      - medium
      - OVERLAP with the lag in force at the check let a grant through whose
        window overlapped the previous one after a lag write.
      - The check uses the lag recorded for the previous burst.
-     - Listed in the test plan.
+     - ``us_review_cases`` (lag lowered between two grants).

@@ -9,8 +9,10 @@ top-level tests drive ``hbl_onu_phy`` through the C++ harness in ``dv/top/``,
 under Verilator and under the simulator, from a random initial state with
 assertions on. The RS decoder, the HEC decoder, the scrambler, the
 synchronizer, the PSBd chain, delivery and the register block also have unit
-testbenches. Every test is listed in ``dv/tests.list`` and run by
-``make test``.
+testbenches. Every test is listed in ``dv/tests.list``. ``make test`` runs
+all of them under Verilator, and the unit testbenches with the top-level
+tests named in ``dv/tests_sim.list`` under the simulator; ``make test-all``
+runs every test under both.
 
 Invariants
 ----------
@@ -108,50 +110,105 @@ Register and reset cover points
    * - line reset during delivery and around the last beat
      - ``probe_back_line_reset``
 
-Planned tests
--------------
+Upstream cover points
+---------------------
 
-These belong to units that are not built yet. They are listed here so that
-the cases from the design review are not lost.
+Every top-level upstream test runs through ``dv/top/us_env.*``, which checks
+every verdict and its edge, every outcome, every transmit bit and every
+``tx_en`` bit against the model in ``dv/model/us_model.*``, and the
+invariants: grants never reorder, vanish, duplicate or overlap, and every
+accepted grant gets one verdict and at most one outcome, in order.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Test to write
-   * - DR-1
-     - change the equalization delay up and down with grants of several
-       frames pending, at D = 4, and check every burst's first bit
-   * - DR-2, SR-2
-     - mix rejected, flushed, underrun and sent grants, check each later
-       burst's payload bit for bit, and check that a rejected grant's
-       verdict comes before the valid grant behind it needs its payload
-   * - DR-4
-     - commit a profile bank with bursts issued and held
-   * - DR-5
-     - every accepted grant gets one verdict and at most one outcome, in
-       order, including loss of signal during a burst (also a formal
-       property)
-   * - DR-7
-     - random payload gaps at the stated minimum duty over long and
-       back-to-back bursts, and one below it that underruns
-   * - DR-9
-     - minimum-gap bursts at every relative bit offset, both widths, both
-       modes
-   * - SR-1
-     - loss of signal after a map was delivered, then a grant for that
-       frame: rejected as BAD_FRAME, transmit enable low until sync
-   * - SR-3
-     - stop the line clock during a burst: transmit enable falls without a
-       line clock edge
-   * - SR-4
-     - line reset with grants accepted and a packet half sent: no response
-       for them, ``line_active`` low, and the next grant takes a new packet
-   * - DR-6
-     - time-of-day capture programmed on a discarded superframe raises the
-       missed status
-   * - burst timing target
-     - 10,000 random grants, first preamble bit and both enable edges on
-       the bit the model predicts
-   * - time-of-day target
-     - PSBd timestamp equal to the model to the bit
+   * - Cover point
+     - Test
+   * - burst timing target: 10,000 random grants per build, first preamble
+       bit and both ``tx_en`` edges on the predicted bit, random bit offsets,
+       delays, strobe phases and payload backpressure
+     - ``us_random_*`` (four builds)
+   * - every upstream codeword against reedsolo and the keystream against
+       NumPy
+     - ``us_reedsolo``, ``rs_encoder_w32``, ``rs_encoder_w64``
+   * - each rejection at its exact boundary and one bit either side
+     - ``us_boundaries_*``, ``us_sched_*``
+   * - a map of ``max_grants`` grants in as many cycles with
+       ``max_eqd_frames`` frames pending, and a full queue
+     - ``us_queue_full_*``, ``us_sched_*``
+   * - equalization delay changed with grants pending on both sides (DR-1)
+     - ``us_eqd_change_*``
+   * - a grant spanning a downstream frame boundary, the first and the last
+       word of the upstream frame
+     - ``us_frame_span_*``
+   * - rejected, flushed, underrun and long packets followed by bit-exact
+       bursts (DR-2, SR-2)
+     - ``us_payload_errors_*``, ``us_rejected_between_*``, ``us_underrun_*``
+   * - profile commit with grants on the old bank, pending read (DR-4)
+     - ``us_profile_commit_*``, ``regs_profiles``
+   * - loss of sync with grants queued and a burst in flight, a grant for a
+       frame before the loss, relock (DR-5, SR-1)
+     - ``us_loss_*``
+   * - payload at the stated minimum duty with no underrun, and below it
+       (DR-7, UR-1)
+     - ``us_duty_*``, ``us_builder_*``
+   * - two bursts in one transmit word at every relative bit position
+       (DR-9)
+     - ``us_two_per_word_*``, ``us_builder_*``
+   * - FEC on and off, short final codewords of 1 to 57 words, one full
+       codeword
+     - ``us_fec_*``, ``us_builder_*``
+   * - line clock stopped during a burst (SR-3, UR-2)
+     - ``us_clock_stop_*``, ``line_clock_stop``, ``regs``
+   * - line reset and APB reset alone in mid-traffic, a grant, a payload beat
+       and an access in the first cycle after (SR-4)
+     - ``us_line_reset_*``, ``us_apb_reset_*``
+   * - strobe phase change mid-burst (UR-7), two and eight profiles
+     - ``us_builder_*``
+   * - the review cases: backward SFC jump, lag lowered between grants, an
+       idle period past the time-base half range (UR-4, UR-6, UR-8)
+     - ``us_review_*``
+
+Time-of-day cover points
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - timestamp target: the PSBd timestamp equal to the model to the bit,
+       random bit offsets, internal and compatibility mode, rate and phase
+       steps between captures
+     - ``tod_capture_*`` (four builds, both modes), ``tod_w32``, ``tod_w64``
+   * - SFC wraparound and jumps around the programmed superframe, a
+       discarded frame at it, loss of sync before it: missed status and
+       interrupt (DR-6)
+     - ``tod_sfc_edges``, ``tod_sfc_edges_w32_compat``
+   * - 1PPS across second boundaries after a set, positive and negative
+       steps, the seconds wrap
+     - ``tod_pps``, ``tod_pps_w32``, ``regs_tod_commands``
+   * - line reset and APB reset with a capture armed, an access in the
+       first cycle after each
+     - ``tod_resets``, ``tod_resets_w32``
+
+A command of ``TOD_CTRL`` takes effect at one edge inside its APB access,
+which the testbench cannot see. The model keeps every admissible edge as a
+hypothesis, drops those that the observed ``tod_sec`` and ``tod_ns``
+contradict, and requires each capture to equal one surviving hypothesis to
+the bit.
+
+Unit testbenches and proofs
+---------------------------
+
+The grant scheduler, the burst builder, the RS(248,232) encoder, the
+time-of-day unit, the RAM wrapper (flop, one-bank and multi-bank forms) and
+the statistics unit (up to the bit-error count saturation) have unit
+testbenches: ``us_sched_*``, ``us_builder_*``, ``rs_encoder_*``, ``tod_*``,
+``ram`` and ``stats_*``. The scheduler and builder benches also run the
+parameter-range builds (4 grants with no delay and 2 profiles, 64 grants
+with four frames and 8 profiles). ``make formal`` proves the frame
+synchronizer's hysteresis by k-induction at both widths (``dv/formal/``),
+and the same properties run as assertions in the simulator. The grant
+queue's ordering and bounded issue are asserted in simulation but not yet
+proved.
