@@ -1520,18 +1520,22 @@ HBL_TEST(us_review_cases) {
     env.submit(env.make_grant(frame, 400, 10, 0, false));
     wait_verdicts(env);
     const auto& log = env.verdict_log();
-    std::printf("us_review_cases: SFC jump from 0x%02x to 0x%02x, verdicts %s %s %s\n", unsigned(frame.sfc & 0xFF),
-                repeated, us_status_name(log[log.size() - 3].status), us_status_name(log[log.size() - 2].status),
-                us_status_name(log.back().status));
     const FrameArrival& after = frame_with_index(env, frame.index + 1);
     if ((after.sfc & 0xFF) != repeated) h.fail("us: stimulus: the SFC did not jump back");
-    if (log.size() < 3 || log[log.size() - 2].grant.tag != renewed.tag ||
-        log[log.size() - 2].status != UsStatus::kIssued) {
-      h.fail("us: grant for the SFC low byte repeated by a backward jump not ISSUED from the newest frame");
-    }
-    if (log.back().status != UsStatus::kLate) h.fail("us: grant of the frame before the jump not LATE");
-    if (log.size() >= 2 && log[log.size() - 2].edge < after.psync_edge + kTableSettle) {
-      h.fail("us: stimulus: the grant was checked before the repeated frame arrived");
+    if (log.size() < 3) {
+      h.fail("us: verdicts missing after the SFC jump");
+    } else {
+      std::printf("us_review_cases: SFC jump from 0x%02x to 0x%02x, verdicts %s %s %s\n",
+                  unsigned(frame.sfc & 0xFF), repeated, us_status_name(log[log.size() - 3].status),
+                  us_status_name(log[log.size() - 2].status), us_status_name(log.back().status));
+      const auto& renewed_verdict = log[log.size() - 2];
+      if (renewed_verdict.grant.tag != renewed.tag || renewed_verdict.status != UsStatus::kIssued) {
+        h.fail("us: grant for the SFC low byte repeated by a backward jump not ISSUED from the newest frame");
+      }
+      if (renewed_verdict.edge < after.psync_edge + kTableSettle) {
+        h.fail("us: stimulus: the grant was checked before the repeated frame arrived");
+      }
+      if (log.back().status != UsStatus::kLate) h.fail("us: grant of the frame before the jump not LATE");
     }
     env.wait_register_window();
     env.set_eq_delay(setup.eq_delay);
