@@ -148,7 +148,7 @@ accepted grant gets one verdict and at most one outcome, in order.
      - ``us_profile_commit_*``, ``regs_profiles``
    * - loss of sync with grants queued and a burst in flight, a grant for a
        frame before the loss, relock (DR-5, SR-1)
-     - ``us_loss_*``
+     - ``us_loss_*``, ``us_flush_*``
    * - payload at the stated minimum duty with no underrun, and below it
        (DR-7, UR-1)
      - ``us_duty_*``, ``us_builder_*``
