@@ -312,6 +312,7 @@ UsVerdict UsScheduler::check_at(const UsGrant& grant, uint64_t check_edge, const
       timing_.frame_start(frame->arrival, frame->response, frame->eq_delay) + int64_t(kUsWordBits) * grant.start;
   verdict.plan = us_plan_burst(grant, config.profiles[grant.profile], u0, config.lead, config.lag);
   verdict.issue_bit = u0 - int64_t(config.lead) - int64_t(config.issue_lead);
+  verdict.deadline_bit = u0 - int64_t(config.lead) - int64_t(kIssueDeadline);
   if (verdict.issue_bit < timing_.tau(int64_t(check_edge))) {
     verdict.status = UsStatus::kLate;
     return verdict;
@@ -346,11 +347,13 @@ UsVerdict UsScheduler::check(const UsGrant& grant, uint64_t accepted, int64_t pr
   UsVerdict verdict = check_at(grant, uint64_t(check_edge), table, config);
   if (verdict.status != UsStatus::kIssued) return verdict;
   int64_t edge = std::max(check_edge, timing_.first_edge_at(verdict.issue_bit));
-  if (awaiting_outcome_ >= kOutcomeWait) {
-    verdict.edge = UINT64_MAX;
-    return verdict;
+  while (!can_issue(verdict, uint64_t(edge))) {
+    if (past_deadline(verdict, uint64_t(edge))) {
+      verdict.status = UsStatus::kLate;
+      break;
+    }
+    ++edge;
   }
-  while (!can_issue(verdict, uint64_t(edge))) ++edge;
   verdict.edge = uint64_t(edge);
   return verdict;
 }
@@ -588,8 +591,15 @@ bool us_model_selftest(std::string& report) {
     verdict = scheduler.check(short_grant, 0, -1, table, config);
     if (i < kBuilderBursts) scheduler.commit(verdict);
   }
-  // u1 + lag of the first is upstream bit 6,400,095, taken at edge 100001
+  // u1 + lag of the first is upstream bit 6,400,095, taken at edge 100001,
+  // past the ninth one's deadline at edge 100000
+  t.expect(verdict.status == UsStatus::kLate && verdict.edge == 100000, "ninth burst held past its deadline");
+  UsGrant later = grant;
+  later.start = 192;
+  config.issue_lead = 8192;
+  verdict = scheduler.check(later, 0, -1, table, config);
   t.expect(verdict.status == UsStatus::kIssued && verdict.edge == 100001, "ninth burst waits for the first window");
+  config.issue_lead = kIssueLeadMin;
 
   // XG-PON: the window ends at the strobe edge taking u1 + lag
   {
@@ -611,9 +621,10 @@ bool us_model_selftest(std::string& report) {
     issued.status = UsStatus::kIssued;
     scheduler.commit(issued);
   }
-  verdict = scheduler.check(grant, 0, -1, table, config);
+  verdict = scheduler.check_at(grant, 8, table, config);
   t.expect(verdict.status == UsStatus::kIssued && !scheduler.can_issue(verdict, verdict.check_edge + 100000),
            "issue held by 32 outcomes due");
+  t.expect(scheduler.check(grant, 0, -1, table, config).status == UsStatus::kLate, "LATE when held by outcomes due");
   scheduler.note_outcome();
   t.expect(scheduler.can_issue(verdict, verdict.check_edge + 100000), "issue after one outcome");
 

@@ -24,6 +24,7 @@ constexpr unsigned kMinSpacingWords = 8;
 constexpr unsigned kBuilderBursts = 8;
 constexpr unsigned kOutcomeWait = 32;
 constexpr uint32_t kIssueLeadMin = 4096;
+constexpr uint32_t kIssueDeadline = 4096;  // upstream bits before u0 - lead
 constexpr uint64_t kSeedMask = (uint64_t(1) << 58) - 1;
 
 enum class UsStatus : unsigned {
@@ -232,6 +233,7 @@ struct UsVerdict {
   uint64_t edge = 0;  // edge at which the verdict is on grant_rsp
   UsBurstPlan plan;   // valid when issued, u0 and u1 also when LATE or OVERLAP
   int64_t issue_bit = 0;  // I
+  int64_t deadline_bit = 0;  // u0 - lead - 4096
   bool frame_found = false;
 };
 
@@ -247,6 +249,10 @@ class UsScheduler {
   // an issued grant may be given its verdict at the edge, outcomes aside;
   // outcomes given before the edge are counted through note_outcome()
   bool can_issue(const UsVerdict& verdict, uint64_t edge) const;
+  // a grant still held at the edge is rejected LATE there
+  bool past_deadline(const UsVerdict& verdict, uint64_t edge) const {
+    return timing_.tau(int64_t(edge)) >= verdict.deadline_bit;
+  }
   // check and issue edges when no outcome takes the port; previous_verdict
   // is negative when there was none
   UsVerdict check(const UsGrant& grant, uint64_t accepted, int64_t previous_verdict, const UsFrameTable& table,

@@ -672,7 +672,8 @@ void UsEnv::check_head(Pending& head, uint64_t check_edge) {
   }
 }
 
-// The check edge and the issue edge skip edges with an outcome on the port.
+// The check edge, the issue edge and the edge of a LATE verdict for a grant
+// held past its deadline skip edges with an outcome on the port.
 void UsEnv::advance_head(const LineOutputs& out) {
   if (pending_.empty()) return;
   Pending& head = pending_.front();
@@ -684,9 +685,14 @@ void UsEnv::advance_head(const LineOutputs& out) {
     if (int64_t(edge) < base || outcome) return;
     check_head(head, edge);
   }
-  if (!head.edge_known && !outcome && scheduler_.can_issue(head.verdict, edge)) {
+  if (head.edge_known || outcome) return;
+  if (scheduler_.can_issue(head.verdict, edge)) {
     head.edge_known = true;
     head.verdict.edge = edge;
+  } else if (scheduler_.past_deadline(head.verdict, edge)) {
+    head.edge_known = true;
+    head.verdict.edge = edge;
+    head.verdict.status = UsStatus::kLate;
   }
 }
 
