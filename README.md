@@ -178,13 +178,10 @@ Between 325 and 524 nets per build exceed the slew limit, the reset nets
 worst among them, which stay unbuffered until placement.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
-ONLY='name.%'` runs a subset. `.ci/run` on a clean clone with an empty HOME, at commit
-fb63b57, took 40 minutes on six cores (the other two ran a second job) and
-ended with 326 passed and 4 failed. The four were `us_random_xgspon_w64` in
-both runners and `us_reedsolo`, which waited for the model's deadline rule,
-and the mutant check, in which two register rows had lost their lines; all
-were fixed after that run and their tests rerun alone. The simulator subset
-was shortened after it. `make synth` and `make mutants` can also be run on
+ONLY='name.%'` runs a subset. `.ci/run` on a clean clone with an empty
+HOME, at commit 5ad19c8 (later commits change only this README), ended with
+343 passed and 0 failed in 22 minutes on eight cores, with 7,452
+job-seconds of tests and 1,104 of mutant runs. `make synth` and `make mutants` can also be run on
 their own.
 
 ## Known issues
@@ -226,10 +223,11 @@ their own.
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
 - CI time with two jobs is not measured to the end. A two-job run of commit
-  fb63b57 was stopped after 38 minutes with 84 of about 330 results. From
-  the job times of the six-core run and the cuts made since (shorter
-  simulator runs of the long tests, two simulator harnesses instead of
-  four, a compile cache for the mutant builds), a two-job run is estimated
-  at 85 to 90 minutes, above the 75-minute aim and inside the 120-minute
-  limit. The long downstream targets (lock from every offset, 200 frames of
-  decoys) and the mutant builds are most of it.
+  fb63b57 was stopped after 38 minutes with 84 of about 330 results, and
+  the cuts that followed (shorter simulator runs of the long tests, two
+  simulator harnesses instead of four, a compile cache for the mutant
+  builds) brought the eight-core run at 5ad19c8 to 22 minutes. From its job
+  times, a two-job run is estimated at about 85 minutes, above the 75-minute
+  aim and inside the 120-minute limit. The long downstream targets (lock
+  from every offset, 200 frames of decoys) and the mutant builds are most of
+  it.
