@@ -180,8 +180,9 @@ worst among them, which stay unbuffered until placement.
 Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `.ci/run` on a clean clone with an empty
 HOME, at commit 5ad19c8 (later commits change only this README), ended with
-343 passed and 0 failed in 22 minutes on eight cores, with 7,452
-job-seconds of tests and 1,104 of mutant runs. `make synth` and `make mutants` can also be run on
+343 passed and 0 failed in 22 minutes on eight cores, two of which were
+busy with another run, with 7,452 job-seconds of tests and 1,104 of mutant
+runs. `make synth` and `make mutants` can also be run on
 their own.
 
 ## Known issues
@@ -223,11 +224,12 @@ their own.
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
 - CI time with two jobs is not measured to the end. A two-job run of commit
-  fb63b57 was stopped after 38 minutes with 84 of about 330 results, and
-  the cuts that followed (shorter simulator runs of the long tests, two
-  simulator harnesses instead of four, a compile cache for the mutant
-  builds) brought the eight-core run at 5ad19c8 to 22 minutes. From its job
-  times, a two-job run is estimated at about 85 minutes, above the 75-minute
-  aim and inside the 120-minute limit. The long downstream targets (lock
-  from every offset, 200 frames of decoys) and the mutant builds are most of
-  it.
+  fb63b57, pinned to two cores, had 232 of about 330 test results after 70
+  minutes, before the mutants started, and was stopped there. The cuts that
+  followed (shorter simulator runs of the long tests, two simulator
+  harnesses instead of four, a compile cache for the mutant builds) remove
+  about a fifth of the job time, and from the job times of the run at
+  5ad19c8 a two-job run is estimated at about 85 minutes, above the
+  75-minute aim and inside the 120-minute limit. The long downstream
+  targets (lock from every offset, 200 frames of decoys) and the mutant
+  builds are most of it.
