@@ -228,8 +228,8 @@ their own.
   minutes, before the mutants started, and was stopped there. The cuts that
   followed (shorter simulator runs of the long tests, two simulator
   harnesses instead of four, a compile cache for the mutant builds) remove
-  about a fifth of the job time, and from the job times of the run at
-  5ad19c8 a two-job run is estimated at about 85 minutes, above the
-  75-minute aim and inside the 120-minute limit. The long downstream
-  targets (lock from every offset, 200 frames of decoys) and the mutant
-  builds are most of it.
+  about a fifth of the job time. From the pace of that run, a two-job run
+  of 5ad19c8 is estimated at 90 to 100 minutes, above the 75-minute aim
+  and close to the 120-minute limit of the CI. The long downstream targets
+  (lock from every offset, 200 frames of decoys), the simulator subset and
+  the mutant builds are most of it.
