@@ -298,11 +298,6 @@ package hbl_pkg;
     return (cfg.mode == HBL_XGPON) ? 64 : 16;
   endfunction
 
-  // edges from the last data word of an upstream codeword to its parity
-  function automatic int unsigned rs_encoder_latency(hbl_cfg_t cfg);
-    return 1;
-  endfunction
-
   // a frame's PSync accepted in sync, PSYNC_MARK_LATENCY edges after the
   // edge that sampled the receive word holding its first bit
 
