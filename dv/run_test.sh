@@ -187,4 +187,7 @@ elif grep -Eq '^(FAIL|%Error|%Fatal)' "$log"; then
 elif ! grep -Eq "^PASS ${expect}([[:space:]].*)?$" "$log"; then
   record FAIL "no line 'PASS $expect', see $log"
 fi
+
+# a passing run's build and inputs are not kept, to bound the disk use
+rm -rf "$work"
 record PASS "$elapsed"

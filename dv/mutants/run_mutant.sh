@@ -66,7 +66,10 @@ repo=$PWD
 mkdir -p "$out"
 rm -f "$result"
 
+# the copy and its build are dropped once the verdict is known, and the
+# test's log is kept
 record() {
+  rm -rf "$tree" "${work:-$root/run/none}"
   echo "$1 $id${2:+ $2}" | tee "$result"
   exit 0
 }
@@ -105,6 +108,7 @@ mkdir -p "$baseline"
     cp -r "$tree" "$baseline/$test.tree"
     cd "$baseline/$test.tree" || exit 1
     TEST_LIST=dv/tests.list bash dv/run_test.sh "$baseline" "$test.verilator" > /dev/null
+    rm -rf "$baseline/$test.tree"
   fi
 ) 9> "$baseline/$test.lock"
 grep -q '^PASS' "$baseline/$test.verilator.result" 2> /dev/null ||
