@@ -68,13 +68,16 @@ define record
 	else echo "FAIL $(1) (see $(basename $@).log)"; fi > $@
 endef
 
-# summary RESULTS: prints every record and the count; a missing record fails
+# summary RESULTS: prints every record and the count; a missing record fails,
+# and a KNOWN record (a failure listed in dv/tests_known.list) is counted apart
 define summary
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	for result in $(1); do \
 	  if [ -f $$result ] && grep -q '^PASS' $$result; then pass=$$((pass + 1)); cat $$result; \
+	  elif [ -f $$result ] && grep -q '^KNOWN' $$result; then known=$$((known + 1)); cat $$result; \
 	  else fail=$$((fail + 1)); cat $$result 2>/dev/null || echo "FAIL $$result (no record)"; fi; \
 	done; \
+	[ $$known -eq 0 ] || echo "$$known known failures, listed in dv/tests_known.list and the README"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 endef

@@ -78,8 +78,17 @@ result=$out/$id.result
 mkdir -p "$out"
 [[ ${3:-} == --body ]] || rm -f "$result"
 
+# A failure of a test listed in the known-failure list is recorded as KNOWN
+# with the listed reason, so it is reported without failing the run.
+known_list=${KNOWN_LIST:-dv/tests_known.list}
+
 record() {
-  echo "$1 $id${2:+ ($2)}" > "$result"
+  local verdict=$1 detail=${2:-} reason=
+  if [[ $verdict == FAIL && -f $known_list ]]; then
+    reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_list")
+    [[ -z $reason ]] || { verdict=KNOWN; detail="known failure: $reason; $detail"; }
+  fi
+  echo "$verdict $id${detail:+ ($detail)}" > "$result"
   exit 0
 }
 
