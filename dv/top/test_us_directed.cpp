@@ -84,6 +84,30 @@ void wait_verdicts(UsEnv& env) {
   while (env.unanswered() > 0 || env.unsent() > 0) env.h.run_line_cycles(16);
 }
 
+// what a run must reach by its end
+struct Least {
+  bool all_exact = true;  // every checked burst exact
+  uint64_t exact = 0;
+  uint64_t checked = 0;
+  uint64_t issued = 0;
+};
+
+// Ends a run: every grant answered and every packet taken, the report
+// printed under `what` unless `report` is false, and the bursts as `least`
+// asks.
+void finish_bursts(UsEnv& env, const std::string& what, const Least& least, bool report = true) {
+  env.finish();
+  if (report) env.report(what);
+  const UsStats& stats = env.stats();
+  if ((least.all_exact && stats.bursts_exact != stats.bursts_checked) || stats.bursts_exact < least.exact ||
+      stats.bursts_checked < least.checked || stats.issued < least.issued) {
+    env.h.fail("us: " + what + ": " + num(stats.bursts_exact) + " of " + num(stats.bursts_checked) +
+               " bursts exact, " + num(stats.issued) + " issued; needs " +
+               (least.all_exact ? std::string("all exact") : num(least.exact) + " exact") + ", " +
+               num(least.checked) + " checked, " + num(least.issued) + " issued");
+  }
+}
+
 // Upstream traffic with a UsEnv in charge, or with the checks below in charge
 // across a loss, a clock stop or a line reset. The watch runs in both modes
 // and keeps its own record of every issued burst, so the bursts in flight at
@@ -651,8 +675,10 @@ void relock_and_send(Rig& rig, const Setup& setup, unsigned phase, unsigned old_
   rig.submit(burst);
   wait_verdicts(env);
   expect_last(h, env, UsStatus::kIssued, "burst after the relock");
-  env.finish();
-  if (env.stats().bursts_exact < 1) h.fail("us: the burst after the relock was not bit exact");
+  Least least;
+  least.all_exact = false;
+  least.exact = 1;
+  finish_bursts(env, "burst after the relock", least, false);
 }
 
 }  // namespace
@@ -908,8 +934,10 @@ HBL_TEST(us_line_reset) {
   fresh.submit(next.make_grant(after, 200, 300, 0, true));
   fresh.submit(next.make_grant(after, 900, 7, 1 % next.build().profiles, false));
   wait_verdicts(next);
-  next.finish();
-  if (next.stats().bursts_exact < 2) h.fail("us: the bursts after the line reset were not bit exact");
+  Least least;
+  least.all_exact = false;
+  least.exact = 2;
+  finish_bursts(next, "bursts after the line reset", least, false);
 }
 
 // An APB reset in mid-traffic: the line domain goes on and every burst stays
@@ -943,11 +971,9 @@ HBL_TEST(us_apb_reset) {
       h.fail("us: US_STATUS.queued " + num(status) + " after the APB reset, about " + num(env.queued()));
     }
   }
-  env.finish();
-  env.report("us_apb_reset");
-  if (env.stats().bursts_exact != env.stats().bursts_checked || env.stats().issued < 20) {
-    h.fail("us: " + num(env.stats().bursts_exact) + " of " + num(env.stats().bursts_checked) + " bursts exact");
-  }
+  Least least;
+  least.issued = 20;
+  finish_bursts(env, "us_apb_reset", least);
 }
 
 // A rejected grant of 15,000 words between two valid bursts 1 us apart: the
@@ -998,11 +1024,9 @@ HBL_TEST(us_rejected_between) {
       h.fail(std::string("us: verdicts around a rejected ") + us_status_name(kind) + " grant not as aimed");
     }
   }
-  env.finish();
-  env.report("us_rejected_between");
-  if (env.stats().bursts_exact != env.stats().bursts_checked || env.stats().bursts_checked < 10) {
-    h.fail("us: " + num(env.stats().bursts_exact) + " of " + num(env.stats().bursts_checked) + " bursts exact");
-  }
+  Least least;
+  least.checked = 10;
+  finish_bursts(env, "us_rejected_between", least);
 }
 
 // An underrun from a stalled source, a long packet and a burst abandoned by
@@ -1131,12 +1155,10 @@ HBL_TEST(us_two_per_word) {
       start += unsigned(kPatternBits / kUsWordBits) + spacing + (i % 3 == 2 ? 1 : 0);
     }
   }
-  env.finish();
-  env.report("us_two_per_word");
+  finish_bursts(env, "us_two_per_word", Least());
   unsigned overlaps = 0;
   for (const auto& record : env.verdict_log()) overlaps += record.status != UsStatus::kIssued;
   if (overlaps) h.fail("us: " + num(overlaps) + " grants of the chains rejected");
-  if (env.stats().bursts_exact != env.stats().bursts_checked) h.fail("us: a burst was not bit exact");
 }
 
 // FEC on and off, short final codewords of every length, one full codeword.
@@ -1174,12 +1196,9 @@ HBL_TEST(us_fec) {
       ++next;
     }
   }
-  env.finish();
-  env.report("us_fec");
-  if (env.stats().bursts_exact != env.stats().bursts_checked || env.stats().issued < lengths.size()) {
-    h.fail("us: " + num(env.stats().bursts_exact) + " of " + num(env.stats().bursts_checked) +
-           " bursts exact, " + num(env.stats().issued) + " issued");
-  }
+  Least least;
+  least.issued = lengths.size();
+  finish_bursts(env, "us_fec", least);
 }
 
 // A commit with grants checked on the old bank: their bursts keep the old
@@ -1261,14 +1280,12 @@ HBL_TEST(us_profile_commit) {
     if ((value & 1) == old_bank_index) h.fail("us: PROFILE_BANK.active back on the old bank");
     h.run_line_cycles(100);
   }
-  env.finish();
+  finish_bursts(env, "us_profile_commit", Least());
+  if (env.stats().issued != kOldGrants + kNewGrants) {
+    h.fail("us: " + num(env.stats().issued) + " grants issued, " + num(kOldGrants + kNewGrants) + " submitted");
+  }
   if ((env.read(kRegProfileBank) & 2) != 0) h.fail("us: PROFILE_BANK.pending still 1 with every grant final");
   if (!read_bank_matches(old_bank)) h.fail("us: shadow bank changed by writes while pending");
-  env.report("us_profile_commit");
-  if (env.stats().issued != kOldGrants + kNewGrants || env.stats().bursts_exact != env.stats().bursts_checked) {
-    h.fail("us: " + num(env.stats().issued) + " of " + num(kOldGrants + kNewGrants) + " grants issued, " +
-           num(env.stats().bursts_exact) + " of " + num(env.stats().bursts_checked) + " bursts exact");
-  }
   std::printf("us_profile_commit: pending cleared by edge %llu\n", static_cast<unsigned long long>(pending_cleared));
 }
 
@@ -1370,10 +1387,8 @@ HBL_TEST(us_duty) {
     env.submit(grant);
     start += spacing_words(env, grant) + 200;
   }
-  env.finish();
-  env.report("us_duty");
+  finish_bursts(env, "us_duty", Least());
   if (env.stats().underrun == 0) h.fail("us: no UNDERRUN outcome below the minimum duty");
-  if (env.stats().bursts_exact != env.stats().bursts_checked) h.fail("us: a burst was not bit exact");
 }
 
 // Loss of signal, three missing PSyncs and US_CTRL.enable written 0, each in
@@ -1457,8 +1472,9 @@ HBL_TEST(us_flush) {
     expect_last(h, env, UsStatus::kIssued, std::string("burst after the ") + causes[cause]);
     env.drain(env.frame_edges() * 2);
   }
-  env.finish();
-  env.report("us_flush");
+  Least least;
+  least.all_exact = false;
+  finish_bursts(env, "us_flush", least);
 }
 
 // A backward SFC jump with grants queued (the newest frame with a low byte
@@ -1551,7 +1567,5 @@ HBL_TEST(us_review_cases) {
     wait_verdicts(env);
     expect_last(h, env, UsStatus::kIssued, "grant after an idle period of 2^25 upstream bits");
   }
-  env.finish();
-  env.report("us_review_cases");
-  if (env.stats().bursts_exact != env.stats().bursts_checked) h.fail("us: a burst was not bit exact");
+  finish_bursts(env, "us_review_cases", Least());
 }
