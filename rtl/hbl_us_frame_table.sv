@@ -49,6 +49,25 @@ module hbl_us_frame_table #(
     end
   end
 
+  // A frame whose PSBd is still being decoded when sync is lost must not
+  // enter the table, so only tags marked since the last clear are taken.
+
+  logic [TAGS-1:0] marked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q <= '0;
+    end else if (clear) begin
+      marked_q <= '0;
+    end else if (psync_mark.valid) begin
+      marked_q[psync_mark.frame_tag] <= 1'b1;
+    end
+  end
+
+  logic info_taken;
+
+  assign info_taken = frame_info.valid && marked_q[frame_info.frame_tag] && !clear;
+
   // upstream frame start, rounded up to the next upstream bit
 
   logic                          sum_valid_q;
@@ -66,7 +85,7 @@ module hbl_us_frame_table #(
       sum_valid_q   <= 1'b0;
       total_valid_q <= 1'b0;
     end else begin
-      sum_valid_q   <= frame_info.valid && !clear;
+      sum_valid_q   <= info_taken;
       total_valid_q <= sum_valid_q && !clear;
     end
   end

@@ -1569,3 +1569,51 @@ HBL_TEST(us_review_cases) {
   }
   finish_bursts(env, "us_review_cases", Least());
 }
+
+// Signal lost +k edges after a frame's PSync, while its PSBd is still being
+// decoded. The frame was received before the loss, so its grant is BAD_FRAME
+// and no tx_en follows while the line stays in hunt.
+HBL_TEST(us_loss_in_decode) {
+  Rig rig(h);
+  h.set_watchdog(~uint64_t(0) / 2);
+  const unsigned phase = unsigned(h.random_below(4));
+  const unsigned k = unsigned(h.plusarg("k", 4));
+  Setup setup;
+  rig.make_env(phase);
+  UsEnv* env = rig.env.get();
+  env->set_duty(Duty::kFull);
+  env->set_expect_no_underrun(true);
+  bring_up(*env, setup, phase, h.random());
+
+  env->run_to_frame(env->newest_frame()->index + 1, kTableSettle + 40);
+  const FrameArrival previous = *env->newest_frame();
+  const uint64_t loss_edge = previous.psync_edge + env->frame_edges() + k;
+  env->run_to_edge(loss_edge);
+  rig.sd_low = true;
+  rig.take_over();
+  rig.start_loss(loss_edge, loss_edge, false);
+  h.run_line_cycles(kFlushEdges + 400);
+  rig.run_until_quiet(100000);
+  rig.end_loss();
+
+  FrameArrival lost = previous;
+  lost.index += 1;
+  lost.sfc += 1;
+  lost.psync_edge += env->frame_edges();
+  for (const auto& frame : env->frames()) {
+    if (frame.index == previous.index + 1) lost = frame;
+  }
+  const UsStatus status = own_single(rig, env->make_grant(lost, 6000, 4, 0, false));
+
+  uint64_t enabled_edges = 0;
+  rig.on_edge = [&](const LineOutputs& out) { enabled_edges += out.tx_en != 0; };
+  h.run_line_cycles(200000);
+  rig.on_edge = nullptr;
+  std::printf("us_loss_in_decode: loss %u edges after the PSync, verdict %s, tx_en high at %llu edges\n", k,
+              us_status_name(status), static_cast<unsigned long long>(enabled_edges));
+  if (status != UsStatus::kBadFrame) {
+    h.fail(std::string("us: grant of the frame decoded after the loss: ") + us_status_name(status) +
+           ", expected BAD_FRAME");
+  }
+  if (enabled_edges != 0) h.fail("us: tx_en high in hunt after the loss");
+}
