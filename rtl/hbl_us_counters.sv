@@ -113,9 +113,19 @@ module hbl_us_counters (
       rsp_status inside {HBL_GRANT_SENT, HBL_GRANT_UNDERRUN, HBL_GRANT_ABANDONED})
   else $error("length mismatch on a verdict");
 
-  ap_one_event_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(events.rejected && events.underrun))
-  else $error("rejection and underrun from one response");
+  ap_rejected_event :
+  assert property (@(posedge clk) disable iff (!rst_n) events.rejected == $past(
+      rsp_valid && rsp_status inside {HBL_GRANT_LATE, HBL_GRANT_OVERLAP, HBL_GRANT_BAD_FRAME,
+          HBL_GRANT_BAD_PROFILE},
+      2
+  ))
+  else $error("rejected event without a rejection, or a rejection without the event");
+
+  ap_underrun_event :
+  assert property (@(posedge clk) disable iff (!rst_n) events.underrun == $past(
+      rsp_valid && rsp_status == HBL_GRANT_UNDERRUN, 2
+  ))
+  else $error("underrun event and underrun outcome differ");
 `endif
 
 endmodule

@@ -216,6 +216,27 @@ module hbl_us_responses #(
     end
   end
 
+  // wide stamps for the patience check, as the ring's own wrap at 16
+  logic [     7:0]      check_stamp_q;
+  logic [RING-1:0][7:0] ring_check_stamp_q;
+  logic [     7:0]      head_wait;
+
+  assign head_wait = check_stamp_q - ring_check_stamp_q[pop_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_stamp_q <= '0;
+    end else begin
+      check_stamp_q <= check_stamp_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (outcome_valid) begin
+      ring_check_stamp_q[outcome_ptr_q] <= check_stamp_q;
+    end
+  end
+
   ap_one_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) !(reject_valid && issue))
   else $error("two verdicts at one edge");
@@ -225,7 +246,7 @@ module hbl_us_responses #(
   else $error("verdict on the port of a forced outcome");
 
   ap_outcome_patience :
-  assert property (@(posedge clk) disable iff (!rst_n) !pop || head_age <= stamp_t'(AGE_MAX))
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || head_wait <= 8'(AGE_MAX))
   else $error("outcome waited more than nine edges");
 
   ap_outcome_fifo_overflow :
