@@ -693,7 +693,8 @@ so in XG-PON the upstream frame start is rounded up to the next upstream bit.
 Loss of sync (FRAME_LOST, or SIGNAL_LOST in sync) drops every entry, so a grant
 for a frame received before the loss is rejected as BAD_FRAME, and ``tx_en``
 stays 0 from the loss until a frame received after sync is declared again
-is used.
+is used. This includes a frame whose PSync arrived before the loss and whose
+PSBd is decoded after it, which never enters the table.
 
 Burst
 ~~~~~
@@ -830,8 +831,8 @@ verdict. Verdicts come in grant order, outcomes come in grant order, and a
 grant's verdict comes before its outcome. When a verdict and an outcome are
 due at the same edge, the verdict is given and the outcome follows at a later
 edge. An outcome that has waited 8 edges takes the port at the next edge, and
-a verdict due at that edge moves to the following one. The check edge is
-therefore defined on what is seen at the port:
+a verdict due at that edge moves to the following one. This is why the
+check edge c(k) is defined on what is seen at the port.
 
 The outcome is given once it is final: after the last bit of the burst's
 ``tx_en`` window has been taken and its packet has been consumed up to TLAST.
@@ -870,8 +871,9 @@ resumes, the receive words count as lost (as if ``rx_sd`` were low) until
 the force is released, which is when the line clock has run again for 64
 ``pclk`` cycles. The flush that this loss starts has ended by then. The
 clock-stop detector is reset by the line reset, not by ``presetn``, so an APB
-reset does not lift the force. The time of day does not advance while the
-clock is stopped.
+reset does not lift the force. ``tx_data`` holds the word of the last edge
+while the clock is stopped, because no word is taken without the clock. The
+time of day does not advance while the clock is stopped.
 
 Burst profiles
 ~~~~~~~~~~~~~~
@@ -969,7 +971,10 @@ each frame received in sync whose SFC passes HEC is compared with it:
   failed HEC.
 
 Loss of sync while armed also sets ``missed``, disarms and raises
-TOD_CAPTURE.
+TOD_CAPTURE. A frame is compared once its SFC is decoded, within 64 line
+cycles after the edge that sampled its PSync's first bit, so a loss of sync
+declared within those 64 cycles after the programmed superframe's PSync can
+end the capture either done or missed.
 
 The committed time is t(e) + floor(o x increment / W), in units of 2^-44 ns,
 with the carry into the nanoseconds and seconds, where e is the edge that
