@@ -1,5 +1,6 @@
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/coverage.mk
 
 # shipped builds, then the parameter-range builds that are only linted and
