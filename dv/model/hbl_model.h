@@ -338,13 +338,17 @@ class Predictor {
   void lose_signal();
   void hunt_window(uint64_t end_rx, std::vector<Candidate>& winners);
   void sync_bit(uint64_t rx_bit, bool value);
+  bool sync_word(uint64_t base, uint64_t data);
   void begin_frame(uint64_t rx_start);
   void frame_psbd();
   void frame_codeword(unsigned index);
   void end_frame(bool truncated);
   void interval_frame(uint64_t errors);
 
+  static constexpr unsigned kHistoryWords = 4;
+
   int width_;
+  unsigned width_shift_;  // log2 of the width, which is 32 or 64
   SyncConfig sync_cfg_;
   StatsConfig stats_cfg_;
   std::vector<int64_t> oracle_;
@@ -352,7 +356,9 @@ class Predictor {
 
   uint64_t words_ = 0;
   uint64_t cycle_ = 0;
-  std::deque<RxWord> history_;  // the last few words
+  // the last few words, word n at n % kHistoryWords
+  std::array<RxWord, kHistoryWords> history_{};
+  unsigned history_count_ = 0;
 
   bool los_ = false;
   uint64_t flat_run_ = 0;

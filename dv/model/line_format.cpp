@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstring>
 #include <stdexcept>
 
@@ -55,6 +56,42 @@ struct RsGenerator {
 const RsGenerator& generator() {
   static const RsGenerator gen;
   return gen;
+}
+
+// Products of every symbol with the generator coefficients and with the
+// syndrome roots. The encoder holds its 32 parity symbols in four 64-bit
+// words, the first symbol in the top byte, so a feedback row is four words.
+struct RsTables {
+  uint64_t feedback[256][kRsParity / 8];
+  uint8_t root[kRsParity][256];
+  RsTables() {
+    const uint8_t* gen = generator().coef;
+    for (unsigned value = 0; value < 256; ++value) {
+      for (unsigned word = 0; word < kRsParity / 8; ++word) {
+        uint64_t packed = 0;
+        for (unsigned j = 8 * word; j < 8 * word + 8; ++j) packed = (packed << 8) | gf_mul(uint8_t(value), gen[j + 1]);
+        feedback[value][word] = packed;
+      }
+    }
+    for (unsigned i = 0; i < kRsParity; ++i) {
+      for (unsigned value = 0; value < 256; ++value) root[i][value] = gf_mul(uint8_t(value), gf_pow_alpha(int(i)));
+    }
+  }
+};
+
+const RsTables& rs_tables() {
+  static const RsTables tables;
+  return tables;
+}
+
+uint64_t load_be64(const uint8_t* bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 8; ++i) value = (value << 8) | bytes[i];
+  return value;
+}
+
+void store_be64(uint8_t* bytes, uint64_t value) {
+  for (int i = 0; i < 8; ++i) bytes[i] = uint8_t(value >> (56 - 8 * i));
 }
 
 // HEC syndrome of the 64-bit structure: 12-bit remainder and overall parity
@@ -118,28 +155,29 @@ uint8_t gf_pow_alpha(int exponent) {
 // Reed-Solomon
 
 void rs_encode(const uint8_t* data, uint8_t* parity) {
-  const uint8_t* gen = generator().coef;
-  std::memset(parity, 0, kRsParity);
+  static_assert(kRsParity == 32, "four parity words");
+  const RsTables& tables = rs_tables();
+  uint64_t r0 = 0, r1 = 0, r2 = 0, r3 = 0;
   for (unsigned i = 0; i < kRsK; ++i) {
-    uint8_t feedback = data[i] ^ parity[0];
-    std::memmove(parity, parity + 1, kRsParity - 1);
-    parity[kRsParity - 1] = 0;
-    if (feedback == 0) continue;
-    unsigned log_fb = gf().log[feedback];
-    for (unsigned j = 0; j < kRsParity; ++j) {
-      if (gen[j + 1]) parity[j] ^= gf().exp[log_fb + gf().log[gen[j + 1]]];
-    }
+    const uint64_t* row = tables.feedback[data[i] ^ unsigned(r0 >> 56)];
+    r0 = ((r0 << 8) | (r1 >> 56)) ^ row[0];
+    r1 = ((r1 << 8) | (r2 >> 56)) ^ row[1];
+    r2 = ((r2 << 8) | (r3 >> 56)) ^ row[2];
+    r3 = (r3 << 8) ^ row[3];
   }
+  store_be64(parity, r0);
+  store_be64(parity + 8, r1);
+  store_be64(parity + 16, r2);
+  store_be64(parity + 24, r3);
 }
 
 std::array<uint8_t, kRsParity> rs_syndromes(const uint8_t* codeword) {
+  const RsTables& tables = rs_tables();
+  // Horner's rule for all 32 syndromes side by side
   std::array<uint8_t, kRsParity> syndrome{};
-  for (unsigned i = 0; i < kRsParity; ++i) {
-    uint8_t sum = 0;
-    for (unsigned k = 0; k < kRsN; ++k) {
-      sum = (sum ? gf().exp[gf().log[sum] + i] : 0) ^ codeword[k];
-    }
-    syndrome[i] = sum;
+  for (unsigned k = 0; k < kRsN; ++k) {
+    const uint8_t symbol = codeword[k];
+    for (unsigned i = 0; i < kRsParity; ++i) syndrome[i] = tables.root[i][syndrome[i]] ^ symbol;
   }
   return syndrome;
 }
@@ -189,11 +227,19 @@ RsResult rs_decode(uint8_t* codeword) {
     return result;
   }
 
-  // Chien search over all 255 positions of the unshortened code
+  // Chien search over all 255 positions of the unshortened code; term i is
+  // locator[i] * alpha^(-i * j), kept as a logarithm and stepped by -i
   std::vector<unsigned> powers;
+  const GfTables& field = gf();
+  unsigned term_log[kRsParity + 1];
+  for (unsigned i = 0; i <= length; ++i) term_log[i] = field.log[locator[i]];
   for (unsigned j = 0; j < 255; ++j) {
     uint8_t sum = 0;
-    for (unsigned i = 0; i <= length; ++i) sum ^= gf_mul(locator[i], gf_pow_alpha(-int(i * j)));
+    for (unsigned i = 0; i <= length; ++i) {
+      if (locator[i] == 0) continue;
+      sum ^= field.exp[term_log[i]];
+      term_log[i] = term_log[i] >= i ? term_log[i] - i : term_log[i] + 255 - i;
+    }
     if (sum == 0) powers.push_back(j);
   }
   if (powers.size() != length) {
@@ -287,25 +333,32 @@ std::vector<uint8_t> keystream_bits(uint64_t sfc, uint64_t count) {
   return k;
 }
 
+// The recurrence reaches back 39 bits at the least, so 32 bits at a time
+// come from two earlier 32-bit slices of the packed stream.
 std::vector<uint8_t> keystream_bytes(uint64_t sfc) {
-  std::vector<uint8_t> bits = keystream_bits(sfc, kScrambledBits);
-  std::vector<uint8_t> bytes(kScrambledBits / 8);
-  for (uint64_t i = 0; i < bytes.size(); ++i) {
-    uint8_t value = 0;
-    for (int b = 0; b < 8; ++b) value = uint8_t((value << 1) | bits[i * 8 + b]);
-    bytes[i] = value;
+  const uint64_t count = kScrambledBits;
+  std::vector<uint8_t> bytes(count / 8 + 8, 0);
+  store_be64(bytes.data(), ((sfc & kFieldMask) << 13) | (uint64_t(0x7F) << 6));
+  auto slice = [&bytes](uint64_t bit) {
+    return uint32_t((load_be64(&bytes[bit >> 3]) << (bit & 7)) >> 32);
+  };
+  for (uint64_t n = 58; n < count; n += 32) {
+    const uint64_t value = slice(n - 39) ^ slice(n - 58);
+    uint8_t* at = &bytes[n >> 3];
+    store_be64(at, load_be64(at) | ((value << 32) >> (n & 7)));
   }
+  bytes.resize(count / 8);
   return bytes;
 }
 
 // bit string
 
 void BitString::append(uint64_t value, unsigned count) {
-  for (unsigned i = 0; i < count; ++i) {
-    if ((size_ & 7) == 0) bytes_.push_back(0);
-    if ((value >> (count - 1 - i)) & 1) bytes_.back() |= uint8_t(0x80u >> (size_ & 7));
-    ++size_;
-  }
+  if (count == 0) return;
+  const uint64_t start = size_;
+  size_ += count;
+  bytes_.resize((size_ + 7) / 8, 0);
+  overwrite(start, value, count);
 }
 
 void BitString::append_bytes(const uint8_t* bytes, uint64_t count) {
@@ -329,13 +382,28 @@ void BitString::set_bit(uint64_t index, bool value) {
 }
 
 uint64_t BitString::bits(uint64_t index, unsigned count) const {
-  uint64_t value = 0;
-  for (unsigned i = 0; i < count; ++i) value = (value << 1) | uint64_t(bit(index + i));
-  return value;
+  if (count == 0) return 0;
+  const uint64_t first = index >> 3;
+  const uint64_t last = (index + count - 1) >> 3;
+  unsigned __int128 value = 0;
+  for (uint64_t i = first; i <= last; ++i) value = (value << 8) | bytes_[i];
+  value >>= unsigned((last - first + 1) * 8 - (index & 7) - count);
+  return count == 64 ? uint64_t(value) : uint64_t(value) & ((uint64_t(1) << count) - 1);
 }
 
+// a byte at a time, value bit count - 1 first
 void BitString::overwrite(uint64_t index, uint64_t value, unsigned count) {
-  for (unsigned i = 0; i < count; ++i) set_bit(index + i, (value >> (count - 1 - i)) & 1);
+  const uint64_t end = index + count;
+  while (index < end) {
+    const unsigned within = unsigned(index & 7);
+    const unsigned take = unsigned(std::min<uint64_t>(8 - within, end - index));
+    const unsigned below = unsigned(end - index - take);
+    const unsigned shift = 8 - within - take;
+    const uint8_t mask = uint8_t(((1u << take) - 1) << shift);
+    const uint8_t chunk = uint8_t(((value >> below) << shift) & mask);
+    bytes_[index >> 3] = uint8_t((bytes_[index >> 3] & ~mask) | chunk);
+    index += take;
+  }
 }
 
 }  // namespace hbl_model

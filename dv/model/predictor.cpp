@@ -9,10 +9,17 @@ namespace hbl_model {
 namespace {
 
 constexpr unsigned kMaxCandidates = 4;
-constexpr unsigned kHistoryWords = 4;
 constexpr unsigned kMaxPsyncDist = 4;
 
-unsigned psync_distance(uint64_t window) { return unsigned(__builtin_popcountll(window ^ kPsync)); }
+// bits that differ from the PSync, counted in parallel; the builtin is a
+// library call on the baseline x86-64 target
+unsigned psync_distance(uint64_t window) {
+  uint64_t x = window ^ kPsync;
+  x -= (x >> 1) & 0x5555555555555555ull;
+  x = (x & 0x3333333333333333ull) + ((x >> 2) & 0x3333333333333333ull);
+  x = (x + (x >> 4)) & 0x0F0F0F0F0F0F0F0Full;
+  return unsigned((x * 0x0101010101010101ull) >> 56);
+}
 
 uint64_t load64(const uint8_t* bytes) {
   uint64_t value = 0;
@@ -56,7 +63,9 @@ PredictedBeat beat_of(const PredictedCodeword& codeword, unsigned word, int widt
   return beat;
 }
 
-Predictor::Predictor(int width) : width_(width) { frame_.bytes.resize(kFrameBytes); }
+Predictor::Predictor(int width) : width_(width), width_shift_(unsigned(__builtin_ctz(unsigned(width)))) {
+  frame_.bytes.resize(kFrameBytes);
+}
 
 void Predictor::set_oracle(const std::vector<int64_t>& psync_line_bits) {
   oracle_ = psync_line_bits;
@@ -83,19 +92,17 @@ unsigned Predictor::state() const {
 }
 
 int64_t Predictor::line_bit_of(uint64_t rx_bit) const {
-  uint64_t word = rx_bit / unsigned(width_);
-  uint64_t first = words_ + 1 - history_.size();
+  uint64_t word = rx_bit >> width_shift_;
+  uint64_t first = words_ + 1 - history_count_;
   if (word < first || word > words_) return kNoLine;
-  int64_t base = history_[word - first].line_bit;
+  int64_t base = history_[word % kHistoryWords].line_bit;
   if (base == kNoLine) return kNoLine;
-  return base + int64_t(rx_bit % unsigned(width_));
+  return base + int64_t(rx_bit & (unsigned(width_) - 1));
 }
 
 bool Predictor::history_bit(uint64_t rx_bit) const {
-  uint64_t word = rx_bit / unsigned(width_);
-  uint64_t first = words_ + 1 - history_.size();
-  const RxWord& entry = history_[word - first];
-  return (entry.data >> (width_ - 1 - int(rx_bit % unsigned(width_)))) & 1;
+  const RxWord& entry = history_[(rx_bit >> width_shift_) % kHistoryWords];
+  return (entry.data >> (width_ - 1 - int(rx_bit & (unsigned(width_) - 1)))) & 1;
 }
 
 // one word from the SerDes
@@ -110,9 +117,9 @@ void Predictor::push(const RxWord& word) {
     lock_cfg_.psync_dist = std::min(lock_cfg_.psync_dist, kMaxPsyncDist);
   }
 
-  if (!history_.empty()) ++words_;
-  history_.push_back(word);
-  if (history_.size() > kHistoryWords) history_.pop_front();
+  if (history_count_ > 0) ++words_;
+  history_[words_ % kHistoryWords] = word;
+  if (history_count_ < kHistoryWords) ++history_count_;
   uint64_t base = words_ * unsigned(width_);
   uint64_t mask = width_ == 64 ? ~uint64_t(0) : (uint64_t(1) << width_) - 1;
   uint64_t data = word.data & mask;
@@ -129,6 +136,8 @@ void Predictor::push(const RxWord& word) {
     los_ = false;
   }
   if (los_) return;
+
+  if (state_ == State::kSync && sync_word(base, data)) return;
 
   // bits, earliest first
   std::vector<Candidate> winners;
@@ -180,9 +189,25 @@ void Predictor::lose_signal() {
 // hunt and pre-sync: one 64-bit window ending at end_rx
 
 void Predictor::hunt_window(uint64_t end_rx, std::vector<Candidate>& winners) {
+  unsigned distance = psync_distance(window_);
+  if (candidates_.empty() && distance > lock_cfg_.psync_dist) {
+    state_ = State::kHunt;
+    return;
+  }
   uint64_t start_rx = end_rx - 63;
   int64_t line_bit = line_bit_of(start_rx);
-  unsigned distance = psync_distance(window_);
+
+  // away from a PSync nothing changes before a candidate's position
+  if (distance > lock_cfg_.psync_dist) {
+    bool due = false;
+    for (const Candidate& candidate : candidates_) {
+      due = due || (line_bit != kNoLine && line_bit >= candidate.expected_line_bit);
+    }
+    if (!due) {
+      state_ = State::kPresync;
+      return;
+    }
+  }
   bool consumed = false;
 
   for (size_t i = 0; i < candidates_.size();) {
@@ -218,6 +243,30 @@ void Predictor::hunt_window(uint64_t end_rx, std::vector<Candidate>& winners) {
 }
 
 // sync: bits of the current frame and the next PSync
+
+// A word inside one codeword, clear of its first and last bit, only adds its
+// bits to the frame, so it is taken whole.
+bool Predictor::sync_word(uint64_t base, uint64_t data) {
+  const uint64_t first = base - frame_.rx_start;
+  const uint64_t last = first + unsigned(width_) - 1;
+  if (first < kPsbdBits || last >= kFrameBits) return false;
+  const uint64_t within_first = first - kPsbdBits;
+  const uint64_t within_last = last - kPsbdBits;
+  if (within_first % kCodewordBits == 0 || within_last % kCodewordBits == kCodewordBits - 1 ||
+      within_first / kCodewordBits != within_last / kCodewordBits) {
+    return false;
+  }
+
+  const unsigned shift = unsigned(first & 7);
+  const unsigned __int128 aligned = static_cast<unsigned __int128>(data) << (128 - unsigned(width_) - shift);
+  uint8_t* bytes = &frame_.bytes[first >> 3];
+  const unsigned count = (shift + unsigned(width_) + 7) / 8;
+  for (unsigned i = 0; i < count; ++i) bytes[i] |= uint8_t(aligned >> (120 - 8 * i));
+  frame_.filled = last + 1;
+  window_ = width_ == 64 ? data : (window_ << width_) | data;
+  window_valid_ += unsigned(width_);
+  return true;
+}
 
 void Predictor::begin_frame(uint64_t rx_start) {
   frame_active_ = true;

@@ -150,11 +150,15 @@ RxWord Serdes::next(uint64_t cycle) {
   const BitString& bits = line_.bits();
   uint64_t fill = rng_();
   word.line_bit = cursor_;
-  for (int i = 0; i < width_; ++i) {
-    int64_t position = cursor_ + i;
-    bool value = (position >= 0 && uint64_t(position) < bits.size()) ? bits.bit(uint64_t(position))
-                                                                     : ((fill >> (i & 63)) & 1);
-    data = (data << 1) | uint64_t(value);
+  if (cursor_ >= 0 && uint64_t(cursor_) + uint64_t(width_) <= bits.size()) {
+    data = bits.bits(uint64_t(cursor_), unsigned(width_));
+  } else {
+    for (int i = 0; i < width_; ++i) {
+      int64_t position = cursor_ + i;
+      bool value = (position >= 0 && uint64_t(position) < bits.size()) ? bits.bit(uint64_t(position))
+                                                                       : ((fill >> (i & 63)) & 1);
+      data = (data << 1) | uint64_t(value);
+    }
   }
   cursor_ += width_;
 
@@ -174,6 +178,11 @@ RxWord Serdes::next(uint64_t cycle) {
 
   // bursts of random bits
   for (const Burst& burst : bursts_) {
+    const uint64_t first = burst.word * uint64_t(width_) + burst.bit;
+    if (burst.length == 0 || first / uint64_t(width_) > words_ ||
+        (first + burst.length - 1) / uint64_t(width_) < words_) {
+      continue;
+    }
     for (unsigned i = 0; i < burst.length; ++i) {
       uint64_t position = burst.word * uint64_t(width_) + burst.bit + i;
       if (position / uint64_t(width_) != words_) continue;

@@ -203,6 +203,11 @@ class DsChecker {
   }
 
   void compare(const AxiBeat& b, const PredictedBeat& e, const PredictedCodeword& cw) {
+    if (b.data == e.data && b.last == e.last && b.sfc == e.sfc && b.cw_index == e.cw_index &&
+        b.corrected == e.corrected && b.uncorrectable == e.uncorrectable && b.truncated == e.truncated &&
+        b.sof == e.sof) {
+      return;
+    }
     std::ostringstream diff;
     if (b.data != e.data) diff << " data " << hex_text(e.data) << "/" << hex_text(b.data);
     if (b.last != e.last) diff << " last " << e.last << "/" << b.last;

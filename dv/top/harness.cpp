@@ -1,5 +1,6 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <limits>
@@ -575,6 +576,9 @@ struct GaloisField {
   uint8_t exp[512];
   uint8_t log[256];
   uint8_t generator[33];  // highest degree first, generator[0] = 1
+  // symbol times generator[1] to generator[32], eight products to a word with
+  // the first in the top byte
+  uint64_t products[256][4];
 
   GaloisField() {
     unsigned value = 1;
@@ -600,6 +604,14 @@ struct GaloisField {
       for (unsigned j = 0; j <= degree; j++) poly[j] = next[j];
     }
     for (unsigned j = 0; j <= 32; j++) generator[j] = poly[j];
+    for (unsigned value = 0; value < 256; value++) {
+      for (unsigned word = 0; word < 4; word++) {
+        uint64_t packed = 0;
+        for (unsigned j = 8 * word; j < 8 * word + 8; j++)
+          packed = (packed << 8) | multiply(static_cast<uint8_t>(value), generator[j + 1]);
+        products[value][word] = packed;
+      }
+    }
   }
 
   uint8_t multiply(uint8_t a, uint8_t b) const {
@@ -628,6 +640,17 @@ void put_be64(uint8_t* bytes, uint64_t value) {
   for (int i = 0; i < 8; i++) bytes[i] = static_cast<uint8_t>(value >> (56 - 8 * i));
 }
 
+uint64_t get_be64(const uint8_t* bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 8; i++) value = (value << 8) | bytes[i];
+  return value;
+}
+
+// 56 bits from bit `position` on, MSB first, left aligned
+uint64_t bits_at(const uint8_t* bytes, uint64_t position) {
+  return get_be64(bytes + position / 8) << (position % 8);
+}
+
 }  // namespace
 
 LineFrameSource::LineFrameSource(int width, uint64_t seed, unsigned bit_offset)
@@ -653,18 +676,24 @@ uint64_t LineFrameSource::hec_structure(uint64_t field) {
 
 void LineFrameSource::rs_encode(const uint8_t* data, uint8_t* parity) {
   const GaloisField& gf = galois_field();
-  uint8_t remainder[32] = {};
+  // the 32 remainder symbols in four words, the first in the top byte
+  uint64_t r0 = 0, r1 = 0, r2 = 0, r3 = 0;
   for (unsigned i = 0; i < kDataBytes; i++) {
-    const uint8_t feedback = data[i] ^ remainder[0];
-    for (unsigned j = 0; j < 31; j++)
-      remainder[j] = remainder[j + 1] ^ gf.multiply(feedback, gf.generator[j + 1]);
-    remainder[31] = gf.multiply(feedback, gf.generator[32]);
+    const uint64_t* row = gf.products[data[i] ^ static_cast<unsigned>(r0 >> 56)];
+    r0 = ((r0 << 8) | (r1 >> 56)) ^ row[0];
+    r1 = ((r1 << 8) | (r2 >> 56)) ^ row[1];
+    r2 = ((r2 << 8) | (r3 >> 56)) ^ row[2];
+    r3 = (r3 << 8) ^ row[3];
   }
-  for (unsigned j = 0; j < 32; j++) parity[j] = remainder[j];
+  put_be64(parity, r0);
+  put_be64(parity + 8, r1);
+  put_be64(parity + 16, r2);
+  put_be64(parity + 24, r3);
 }
 
 void LineFrameSource::build_frame() {
-  frame_.assign(kFrameBytes, 0);
+  // eight spare bytes, so that 64-bit reads may run past the last bit
+  frame_.assign(kFrameBytes + 8, 0);
   current_sfc_ = next_sfc_;
   next_sfc_ = (next_sfc_ + 1) & kField51;
   uint64_t psync = kPsync;
@@ -701,31 +730,40 @@ void LineFrameSource::build_frame() {
     broken_codewords_--;
   }
 
-  // x^58 + x^39 + 1 keystream, preset with SFC bit 50 down to 0 and seven ones
-  std::vector<uint8_t> key(58);
-  for (unsigned n = 0; n < 51; n++) key[n] = (current_sfc_ >> (50 - n)) & 1;
-  for (unsigned n = 51; n < 58; n++) key[n] = 1;
+  // x^58 + x^39 + 1 keystream, preset with SFC bit 50 down to 0 and seven
+  // ones. Every bit reaches back 39 bits at the least, so it is built 32 bits
+  // at a time.
   const unsigned bits = (kFrameBytes - 24) * 8;
-  key.resize(bits);
-  for (unsigned n = 58; n < bits; n++) key[n] = key[n - 39] ^ key[n - 58];
-  for (unsigned n = 0; n < bits; n++)
-    if (key[n]) frame_[24 + n / 8] ^= static_cast<uint8_t>(0x80 >> (n % 8));
+  std::vector<uint8_t> key(bits / 8 + 8, 0);
+  put_be64(key.data(), (current_sfc_ << 13) | (0x7FULL << 6));
+  for (unsigned n = 58; n < bits; n += 32) {
+    const uint64_t value = (bits_at(key.data(), n - 39) ^ bits_at(key.data(), n - 58)) >> 32;
+    uint8_t* at = &key[n / 8];
+    put_be64(at, get_be64(at) | ((value << 32) >> (n % 8)));
+  }
+  for (unsigned i = 0; i < bits / 8; i++) frame_[24 + i] ^= key[i];
   frames_started_++;
 }
 
 uint64_t LineFrameSource::next_word() {
+  const uint64_t frame_bits = static_cast<uint64_t>(kFrameBytes) * 8;
   uint64_t word = 0;
-  for (int i = 0; i < width_; i++) {
-    uint64_t bit;
+  unsigned needed = static_cast<unsigned>(width_);
+  while (needed > 0) {
     if (prefix_bits_ > 0) {
-      bit = splitmix(rng_state_) & 1;
+      word = (word << 1) | (splitmix(rng_state_) & 1);
       prefix_bits_--;
-    } else {
-      if (bit_position_ == 0) build_frame();
-      bit = (frame_[bit_position_ / 8] >> (7 - bit_position_ % 8)) & 1;
-      if (++bit_position_ == static_cast<uint64_t>(kFrameBytes) * 8) bit_position_ = 0;
+      needed--;
+      continue;
     }
-    word = (word << 1) | bit;
+    if (bit_position_ == 0) build_frame();
+    const uint64_t left_in_frame = frame_bits - bit_position_;
+    const auto count = static_cast<unsigned>(std::min<uint64_t>({needed, 56, left_in_frame}));
+    const uint64_t chunk = bits_at(frame_.data(), bit_position_) >> (64 - count);
+    word = (word << count) | chunk;
+    needed -= count;
+    bit_position_ += count;
+    if (bit_position_ == frame_bits) bit_position_ = 0;
   }
   words_++;
   return word;

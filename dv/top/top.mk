@@ -48,10 +48,21 @@ MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev
 CPP_SRCS := $(wildcard $(TOP_DIR)/*.cpp) $(MODEL_SRCS)
 CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h)
 
-CXX_FLAGS := -O2 -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) -I$(TOP_DIR) -I$(REPO)/dv/model
+CXX_OPT ?= -O2
+CXX_FLAGS := $(if $(filter verilator,$(SIM)),,$(CXX_OPT)) -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) \
+	-I$(TOP_DIR) -I$(REPO)/dv/model
 VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
 	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal --build-jobs $(BUILD_JOBS) \
 	-Mdir $(OBJ_DIR) -o Vtb_top
+
+# Verilator's default statement limit leaves the loops of the RS decoder
+# rolled, with a computed index into wide vectors on every step, so the limits
+# are raised. The code that runs once (constructors, initial blocks) is built
+# unoptimized to shorten the build.
+ifeq ($(SIM),verilator)
+VERILATE_FLAGS += --unroll-count 256 --unroll-stmts 1000000 \
+	-MAKEFLAGS OPT_FAST=$(CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(CXX_OPT) -MAKEFLAGS OPT_SLOW=-O0
+endif
 ifeq ($(TRACE),1)
 CXX_FLAGS += -DHBL_TRACE
 VERILATE_FLAGS += --trace-fst
