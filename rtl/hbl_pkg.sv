@@ -374,6 +374,9 @@ package hbl_pkg;
   localparam int unsigned TOD_INCR_BITS = 48;
   localparam int unsigned NS_PER_SECOND = 1_000_000_000;
 
+  // a phase step carries or borrows one second at most
+  localparam int unsigned TOD_STEP_LIMIT = 999_999_000;
+
   function automatic logic [TOD_INCR_BITS-1:0] tod_incr_nominal(hbl_cfg_t cfg);
     return (cfg.width == 32) ? 48'h3370_B96A_673E : 48'h66E1_72D4_CE7C;
   endfunction

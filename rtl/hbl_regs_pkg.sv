@@ -160,7 +160,7 @@ package hbl_regs_pkg;
   localparam int unsigned TOD_INCR_HI_BITS = hbl_pkg::TOD_INCR_BITS - DATA_BITS;
   localparam int unsigned TOD_FRAC_LSB = 12;
   localparam int unsigned NS_MAX = hbl_pkg::NS_PER_SECOND - 1;
-  localparam int unsigned STEP_MAX = 999_999_000;
+  localparam int unsigned STEP_MAX = hbl_pkg::TOD_STEP_LIMIT;
 
   localparam int unsigned CAP_ARMED_BIT = 0;
   localparam int unsigned CAP_DONE_BIT = 1;

@@ -22,8 +22,8 @@ module hbl_tod #(
 
   localparam int unsigned INCR_NS_BITS = TOD_INCR_BITS - TOD_FRAC_BITS;
   localparam int unsigned NS_SUM_BITS = 33;
+  localparam int unsigned NS_LOW_BITS = 16;
   localparam int unsigned OFFSET_BITS = offset_bits(Cfg);
-  localparam int unsigned PRODUCT_BITS = TOD_INCR_BITS + OFFSET_BITS;
 
   // The mark_valid_q flop first sees the mark at edge e + MARK_LATENCY + 1
   // and arrival stage 3 samples the time two edges later, at t(e + BACK_EDGES).
@@ -32,6 +32,16 @@ module hbl_tod #(
   localparam int unsigned BACK_INCR_BITS = TOD_INCR_BITS + BACK_BITS;
   localparam int unsigned DELTA_BITS = BACK_INCR_BITS + 1;
   localparam int unsigned ADJUST_BITS = DELTA_BITS - TOD_FRAC_BITS;
+
+  // long carry chains are cut in two halves
+  localparam int unsigned FRAC_LOW_BITS = TOD_FRAC_BITS / 2;
+  localparam int unsigned FRAC_HIGH_BITS = TOD_FRAC_BITS - FRAC_LOW_BITS;
+  localparam int unsigned BACK_LOW_BITS = TOD_INCR_BITS / 2;
+  localparam int unsigned BACK_HIGH_BITS = BACK_INCR_BITS - BACK_LOW_BITS;
+  localparam int unsigned ELAPSED_BITS = DELTA_BITS + OFFSET_BITS;
+  localparam int unsigned SPLIT_BITS = 20;
+  localparam int unsigned DISTANCE_LOW_BITS = SFC_BITS / 2;
+  localparam int unsigned DISTANCE_HIGH_BITS = SFC_BITS - DISTANCE_LOW_BITS;
 
   // a frame verdict waits until the arrival of a mark one edge earlier is stored
   localparam int unsigned VERDICT_DELAY = 3;
@@ -59,12 +69,34 @@ module hbl_tod #(
     logic                      lost;
   } verdict_t;
 
+  typedef struct packed {
+    logic                          frame;
+    logic [FRAME_TAG_BITS-1:0]     tag;
+    logic                          equal;
+    logic [DISTANCE_LOW_BITS:0]    distance_low;
+    logic [DISTANCE_HIGH_BITS-1:0] distance_high;
+    logic                          lost;
+  } distance_t;
+
   localparam ns_sum_t BILLION = ns_sum_t'(NS_PER_SECOND);
   localparam ns_sum_t MINUS_BILLION = -BILLION;
-  localparam ns_sum_t MINUS_TWO_BILLION = -2 * BILLION;
   localparam incr_t INCR_RESET = tod_incr_nominal(Cfg);
   localparam ns_sum_t ADDEND_RESET = ns_sum_t'(INCR_RESET[TOD_INCR_BITS-1:TOD_FRAC_BITS]);
-  localparam sfc_t SFC_HALF = sfc_t'(1) << (SFC_BITS - 1);
+
+  // nanoseconds plus an addend and a carry, with a carry select on the upper
+  // part, for the time update that closes on itself in one edge
+  function automatic ns_sum_t add_ns(ns_t ns, ns_sum_t addend, logic carry);
+    ns_sum_t                               wide;
+    logic    [              NS_LOW_BITS:0] low;
+    logic    [NS_SUM_BITS-NS_LOW_BITS-1:0] high;
+    logic    [NS_SUM_BITS-NS_LOW_BITS-1:0] high_carry;
+    wide = ns_sum_t'(ns);
+    low = {1'b0, wide[NS_LOW_BITS-1:0]} + {1'b0, addend[NS_LOW_BITS-1:0]} +
+        (NS_LOW_BITS + 1)'(carry);
+    high = wide[NS_SUM_BITS-1:NS_LOW_BITS] + addend[NS_SUM_BITS-1:NS_LOW_BITS];
+    high_carry = wide[NS_SUM_BITS-1:NS_LOW_BITS] + addend[NS_SUM_BITS-1:NS_LOW_BITS] + 1'b1;
+    return {low[NS_LOW_BITS] ? high_carry : high, low[NS_LOW_BITS-1:0]};
+  endfunction
 
   // nanoseconds from a sum and its copies one second lower and higher
   function automatic ns_wrap_t settle(ns_sum_t sum_up, ns_sum_t sum, ns_t sum_down);
@@ -86,29 +118,41 @@ module hbl_tod #(
   // The fraction and the nanosecond addends run one edge ahead of the time,
   // so the fraction carry reaches the nanoseconds as a registered carry-in.
   // The low bits of 10^9 are zero, so the addends one second apart are
-  // concatenations of the increment's nanoseconds. A step can carry two
-  // seconds when it and the nanoseconds are both near 10^9.
-  incr_t                      incr_q;
-  incr_t                      incr_next;
-  incr_ns_t                   incr_ns;
-  ns_sum_t                    step_ns;
-  frac_t                      frac_base;
-  logic     [TOD_FRAC_BITS:0] frac_sum;
-  frac_t                      frac_ahead_q;
-  logic                       carry_q;
-  ns_sum_t                    addend_q;
-  ns_sum_t                    addend_up_q;
-  ns_sum_t                    addend_up2_q;
-  ns_sum_t                    addend_down_q;
-  logic                       set_q;
-  sec_t                       set_sec_q;
-  ns_t                        set_ns_q;
+  // concatenations of the increment's nanoseconds. The register file limits
+  // a step to 999,999,000 ns, so the sum carries or borrows one second at most.
+  incr_t                       incr_q;
+  incr_t                       incr_next;
+  incr_ns_t                    incr_ns;
+  ns_sum_t                     step_ns;
+  frac_t                       frac_base;
+  logic     [ FRAC_LOW_BITS:0] frac_low_sum;
+  logic     [FRAC_HIGH_BITS:0] frac_high_sum;
+  logic     [FRAC_HIGH_BITS:0] frac_high_sum_carry;
+  logic     [ TOD_FRAC_BITS:0] frac_sum;
+  frac_t                       frac_ahead_q;
+  logic                        carry_q;
+  ns_sum_t                     addend_q;
+  ns_sum_t                     addend_up_q;
+  ns_sum_t                     addend_down_q;
+  logic                        set_q;
+  sec_t                        set_sec_q;
+  ns_t                         set_ns_q;
 
   assign incr_next = ctrl.cmd_rate ? ctrl.incr : incr_q;
-  assign incr_ns   = incr_next[TOD_INCR_BITS-1:TOD_FRAC_BITS];
-  assign step_ns   = ctrl.cmd_step && !ctrl.cmd_set ? ns_sum_t'(signed'(ctrl.step)) : '0;
+  assign incr_ns = incr_next[TOD_INCR_BITS-1:TOD_FRAC_BITS];
+  assign step_ns = ctrl.cmd_step && !ctrl.cmd_set ? ns_sum_t'(signed'(ctrl.step)) : '0;
   assign frac_base = set_q ? '0 : frac_ahead_q;
-  assign frac_sum  = {1'b0, frac_base} + {1'b0, incr_next[TOD_FRAC_BITS-1:0]};
+
+  // fraction sum with a carry select on its upper half
+  assign frac_low_sum = {1'b0, frac_base[FRAC_LOW_BITS-1:0]} + {1'b0, incr_next[FRAC_LOW_BITS-1:0]};
+  assign frac_high_sum = {1'b0, frac_base[TOD_FRAC_BITS-1:FRAC_LOW_BITS]} +
+      {1'b0, incr_next[TOD_FRAC_BITS-1:FRAC_LOW_BITS]};
+  assign frac_high_sum_carry = {1'b0, frac_base[TOD_FRAC_BITS-1:FRAC_LOW_BITS]} +
+      {1'b0, incr_next[TOD_FRAC_BITS-1:FRAC_LOW_BITS]} + 1'b1;
+  assign frac_sum = {
+    frac_low_sum[FRAC_LOW_BITS] ? frac_high_sum_carry : frac_high_sum,
+    frac_low_sum[FRAC_LOW_BITS-1:0]
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,7 +161,6 @@ module hbl_tod #(
       carry_q       <= 1'b0;
       addend_q      <= ADDEND_RESET;
       addend_up_q   <= ADDEND_RESET + MINUS_BILLION;
-      addend_up2_q  <= ADDEND_RESET + MINUS_TWO_BILLION;
       addend_down_q <= ADDEND_RESET + BILLION;
       set_q         <= 1'b0;
       set_sec_q     <= '0;
@@ -128,7 +171,6 @@ module hbl_tod #(
       carry_q       <= frac_sum[TOD_FRAC_BITS];
       addend_q      <= step_ns + ns_sum_t'(incr_ns);
       addend_up_q   <= step_ns + {MINUS_BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
-      addend_up2_q  <= step_ns + {MINUS_TWO_BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
       addend_down_q <= step_ns + {BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
       set_q         <= ctrl.cmd_set;
       if (ctrl.cmd_set) begin
@@ -140,26 +182,26 @@ module hbl_tod #(
 
   // stage 2: time and pps
 
-  ns_sum_t  time_up2;
   ns_wrap_t time_wrap;
-  logic     up2;
   ns_t      ns_next;
   sec_t     sec_next;
 
-  assign time_up2 = ns_sum_t'(now.ns) + addend_up2_q + ns_sum_t'(carry_q);
-  assign up2 = !time_up2[NS_SUM_BITS-1];
-  assign ns_next = up2 ? time_up2[TOD_NS_BITS-1:0] : time_wrap.ns;
+  assign ns_next = time_wrap.ns;
+
   assign time_wrap = settle(
-      ns_sum_t'(now.ns) + addend_up_q + ns_sum_t'(carry_q),
-      ns_sum_t'(now.ns) + addend_q + ns_sum_t'(carry_q),
-      ns_t'(ns_sum_t'(now.ns) + addend_down_q + ns_sum_t'(carry_q))
+      add_ns(
+          now.ns, addend_up_q, carry_q
+      ),
+      add_ns(
+          now.ns, addend_q, carry_q
+      ),
+      ns_t'(add_ns(
+          now.ns, addend_down_q, carry_q))
   );
 
   always_comb begin
     sec_next = now.sec;
-    if (up2) begin
-      sec_next = now.sec + sec_t'(2);
-    end else if (time_wrap.up) begin
+    if (time_wrap.up) begin
       sec_next = now.sec + 1'b1;
     end else if (time_wrap.down) begin
       sec_next = now.sec - 1'b1;
@@ -179,53 +221,105 @@ module hbl_tod #(
       now.sec  <= sec_next;
       now.ns   <= ns_next;
       now.frac <= frac_ahead_q;
-      pps      <= time_wrap.up && !up2;
+      pps      <= time_wrap.up;
     end
   end
 
-  // arrival stage 1: offset times increment
+  // arrival stage 1: offset times increment, less the edges since the mark
 
-  logic [PRODUCT_BITS-1:0] product;
-  incr_t product_q;
+  // The delta is o * incr / W - back_incr_q. Stage 1 forms W times it as a
+  // sum and a carry word and adds their low SPLIT_BITS, and stage 2 adds the
+  // rest, so that no carry runs the full width in one edge.
+  logic [OFFSET_BITS-1:0] offset;
+  logic [ELAPSED_BITS-1:0] elapsed_row;
+  logic [ELAPSED_BITS-1:0] elapsed_sum;
+  logic [ELAPSED_BITS-1:0] elapsed_carry;
+  logic [ELAPSED_BITS-1:0] elapsed_carry_next;
+  logic [SPLIT_BITS+1:0] elapsed_low;
+  logic [SPLIT_BITS+1:0] elapsed_low_q;
+  logic [ELAPSED_BITS-1:SPLIT_BITS] elapsed_sum_q;
+  logic [ELAPSED_BITS-1:SPLIT_BITS] elapsed_carry_q;
+  logic [BACK_LOW_BITS+BACK_BITS-1:0] back_low_q;
+  logic [BACK_HIGH_BITS-1:0] back_high_q;
   logic [BACK_INCR_BITS-1:0] back_incr_q;
   logic mark_valid_q;
   logic [FRAME_TAG_BITS-1:0] mark_tag_q;
 
-  // the offset is below W, so the scaled product is below the increment
-  assign product = psync_mark.bit_offset[OFFSET_BITS-1:0] * incr_q;
+  assign offset = psync_mark.bit_offset[OFFSET_BITS-1:0];
 
+  // the negated edge product enters as its complement, and its +1 as the
+  // constant added to the low part
+  always_comb begin
+    elapsed_sum   = ~(ELAPSED_BITS'(back_incr_q) << OFFSET_BITS);
+    elapsed_carry = '0;
+    for (int j = 0; j < OFFSET_BITS; j++) begin
+      elapsed_row = offset[j] ? ELAPSED_BITS'(incr_q) << j : '0;
+      elapsed_carry_next = ((elapsed_sum & elapsed_carry) | (elapsed_sum & elapsed_row) |
+          (elapsed_carry & elapsed_row)) << 1;
+      elapsed_sum = elapsed_sum ^ elapsed_carry ^ elapsed_row;
+      elapsed_carry = elapsed_carry_next;
+    end
+  end
+
+  assign elapsed_low = (SPLIT_BITS + 2)'(elapsed_sum[SPLIT_BITS-1:0]) +
+      (SPLIT_BITS + 2)'(elapsed_carry[SPLIT_BITS-1:0]) + (SPLIT_BITS + 2)'(1);
+
+  // The product of the increment and the edge count takes two edges, one for
+  // each half of the increment, so the mark meets the increment of two edges
+  // before. The capture tolerates that because its result is exact only when
+  // no command comes within 64 edges of the mark.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_q    <= '0;
-      back_incr_q  <= '0;
-      mark_valid_q <= 1'b0;
-      mark_tag_q   <= '0;
+      elapsed_low_q   <= '0;
+      elapsed_sum_q   <= '0;
+      elapsed_carry_q <= '0;
+      back_low_q      <= '0;
+      back_high_q     <= '0;
+      back_incr_q     <= '0;
+      mark_valid_q    <= 1'b0;
+      mark_tag_q      <= '0;
     end else begin
-      back_incr_q  <= incr_q * BACK_BITS'(BACK_EDGES);
+      back_low_q <= incr_q[BACK_LOW_BITS-1:0] * BACK_BITS'(BACK_EDGES);
+      back_high_q <= incr_q[TOD_INCR_BITS-1:BACK_LOW_BITS] * BACK_BITS'(BACK_EDGES);
+      back_incr_q <= {
+        back_high_q + BACK_HIGH_BITS'(back_low_q[BACK_LOW_BITS+BACK_BITS-1:BACK_LOW_BITS]),
+        back_low_q[BACK_LOW_BITS-1:0]
+      };
       mark_valid_q <= psync_mark.valid;
       if (psync_mark.valid) begin
-        product_q  <= product[PRODUCT_BITS-1:OFFSET_BITS];
-        mark_tag_q <= psync_mark.frame_tag;
+        elapsed_low_q   <= elapsed_low;
+        elapsed_sum_q   <= elapsed_sum[ELAPSED_BITS-1:SPLIT_BITS];
+        elapsed_carry_q <= elapsed_carry[ELAPSED_BITS-1:SPLIT_BITS];
+        mark_tag_q      <= psync_mark.frame_tag;
       end
     end
   end
 
   // arrival stage 2: distance from the current time
 
-  logic signed [DELTA_BITS-1:0] delta_q;
+  logic [ELAPSED_BITS-1:SPLIT_BITS] elapsed_high;
+  logic [ELAPSED_BITS-1:0] elapsed;
+  logic [TOD_FRAC_BITS-1:0] delta_frac_q;
+  logic [ADJUST_BITS-1:0] delta_high_q;
   logic delta_valid_q;
   logic [FRAME_TAG_BITS-1:0] delta_tag_q;
 
+  assign elapsed_high = elapsed_sum_q + elapsed_carry_q +
+      (ELAPSED_BITS - SPLIT_BITS)'(elapsed_low_q[SPLIT_BITS+1:SPLIT_BITS]);
+  assign elapsed = {elapsed_high, elapsed_low_q[SPLIT_BITS-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delta_q       <= '0;
+      delta_frac_q  <= '0;
+      delta_high_q  <= '0;
       delta_valid_q <= 1'b0;
       delta_tag_q   <= '0;
     end else begin
       delta_valid_q <= mark_valid_q;
       if (mark_valid_q) begin
-        delta_q <= DELTA_BITS'(product_q) - DELTA_BITS'(back_incr_q);
-        delta_tag_q <= mark_tag_q;
+        delta_frac_q <= elapsed[TOD_FRAC_BITS+OFFSET_BITS-1:OFFSET_BITS];
+        delta_high_q <= elapsed[ELAPSED_BITS-1:TOD_FRAC_BITS+OFFSET_BITS];
+        delta_tag_q  <= mark_tag_q;
       end
     end
   end
@@ -235,6 +329,8 @@ module hbl_tod #(
   logic signed [ADJUST_BITS-1:0] adjust;
   logic [TOD_FRAC_BITS:0] base_frac_sum;
   sec_t base_sec_q;
+  sec_t base_sec_up_q;
+  sec_t base_sec_down_q;
   ns_t base_ns_q;
   frac_t base_frac_q;
   logic base_carry_q;
@@ -244,31 +340,35 @@ module hbl_tod #(
   logic base_valid_q;
   logic [FRAME_TAG_BITS-1:0] base_tag_q;
 
-  assign adjust = delta_q[DELTA_BITS-1:TOD_FRAC_BITS];
-  assign base_frac_sum = {1'b0, now.frac} + {1'b0, delta_q[TOD_FRAC_BITS-1:0]};
+  assign adjust = delta_high_q;
+  assign base_frac_sum = {1'b0, now.frac} + {1'b0, delta_frac_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_sec_q    <= '0;
-      base_ns_q     <= '0;
-      base_frac_q   <= '0;
-      base_carry_q  <= 1'b0;
-      adjust_q      <= '0;
-      adjust_up_q   <= '0;
-      adjust_down_q <= '0;
-      base_valid_q  <= 1'b0;
-      base_tag_q    <= '0;
+      base_sec_q      <= '0;
+      base_sec_up_q   <= '0;
+      base_sec_down_q <= '0;
+      base_ns_q       <= '0;
+      base_frac_q     <= '0;
+      base_carry_q    <= 1'b0;
+      adjust_q        <= '0;
+      adjust_up_q     <= '0;
+      adjust_down_q   <= '0;
+      base_valid_q    <= 1'b0;
+      base_tag_q      <= '0;
     end else begin
       base_valid_q <= delta_valid_q;
       if (delta_valid_q) begin
-        base_sec_q    <= now.sec;
-        base_ns_q     <= now.ns;
-        base_frac_q   <= base_frac_sum[TOD_FRAC_BITS-1:0];
-        base_carry_q  <= base_frac_sum[TOD_FRAC_BITS];
-        adjust_q      <= ns_sum_t'(adjust);
-        adjust_up_q   <= ns_sum_t'(adjust) + MINUS_BILLION;
-        adjust_down_q <= ns_sum_t'(adjust) + BILLION;
-        base_tag_q    <= delta_tag_q;
+        base_sec_q      <= now.sec;
+        base_sec_up_q   <= now.sec + 1'b1;
+        base_sec_down_q <= now.sec - 1'b1;
+        base_ns_q       <= now.ns;
+        base_frac_q     <= base_frac_sum[TOD_FRAC_BITS-1:0];
+        base_carry_q    <= base_frac_sum[TOD_FRAC_BITS];
+        adjust_q        <= ns_sum_t'(adjust);
+        adjust_up_q     <= ns_sum_t'(adjust) + MINUS_BILLION;
+        adjust_down_q   <= ns_sum_t'(adjust) + BILLION;
+        base_tag_q      <= delta_tag_q;
       end
     end
   end
@@ -290,9 +390,9 @@ module hbl_tod #(
   always_comb begin
     arrival_sec = base_sec_q;
     if (arrival_wrap.up) begin
-      arrival_sec = base_sec_q + 1'b1;
+      arrival_sec = base_sec_up_q;
     end else if (arrival_wrap.down) begin
-      arrival_sec = base_sec_q - 1'b1;
+      arrival_sec = base_sec_down_q;
     end
   end
 
@@ -314,31 +414,54 @@ module hbl_tod #(
 
   // An arm drops the verdicts in flight, because they were compared with the
   // previous target and belong to frames received before the arm.
-  sfc_t sfc_distance;
   logic in_sync;
   logic in_sync_q;
+  distance_t distance_in;
+  distance_t distance_q;
+  logic [DISTANCE_HIGH_BITS-1:0] distance_high;
+  logic distance_rest_zero;
   verdict_t verdict_in;
-  verdict_t [VERDICT_DELAY-1:0] verdict_q;
+  verdict_t [VERDICT_DELAY-2:0] verdict_q;
   sfc_t target_q;
 
   assign in_sync = sync_status.state == HBL_SYNC_SYNC;
-  assign sfc_distance = frame_info.sfc - target_q;
-  assign verdict_in.frame = frame_info.valid && frame_info.sfc_ok;
-  assign verdict_in.tag = frame_info.frame_tag;
-  assign verdict_in.equal = sfc_distance == '0;
-  assign verdict_in.past = sfc_distance != '0 && sfc_distance <= SFC_HALF;
-  assign verdict_in.lost = in_sync_q && !in_sync;
+
+  // The distance to the target is subtracted in two halves at the first
+  // verdict edge, and the borrow between them is taken at the second.
+  assign distance_in.frame = frame_info.valid && frame_info.sfc_ok;
+  assign distance_in.tag = frame_info.frame_tag;
+  assign distance_in.equal = frame_info.sfc == target_q;
+  assign distance_in.distance_low = {1'b0, frame_info.sfc[DISTANCE_LOW_BITS-1:0]} -
+      {1'b0, target_q[DISTANCE_LOW_BITS-1:0]};
+  assign distance_in.distance_high = frame_info.sfc[SFC_BITS-1:DISTANCE_LOW_BITS] -
+      target_q[SFC_BITS-1:DISTANCE_LOW_BITS];
+  assign distance_in.lost = in_sync_q && !in_sync;
+
+  // past is a distance from 1 to half the count range
+  assign distance_high = distance_q.distance_high -
+      DISTANCE_HIGH_BITS'(distance_q.distance_low[DISTANCE_LOW_BITS]);
+  assign distance_rest_zero = distance_q.distance_low[DISTANCE_LOW_BITS-1:0] == '0 &&
+      distance_high[DISTANCE_HIGH_BITS-2:0] == '0;
+  assign verdict_in.frame = distance_q.frame;
+  assign verdict_in.tag = distance_q.tag;
+  assign verdict_in.equal = distance_q.equal;
+  assign verdict_in.past = !distance_q.equal &&
+      (!distance_high[DISTANCE_HIGH_BITS-1] || distance_rest_zero);
+  assign verdict_in.lost = distance_q.lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_sync_q <= 1'b0;
-      verdict_q <= '0;
+      in_sync_q  <= 1'b0;
+      distance_q <= '0;
+      verdict_q  <= '0;
     end else begin
       in_sync_q <= in_sync;
       if (ctrl.cmd_arm) begin
-        verdict_q <= '0;
+        distance_q <= '0;
+        verdict_q  <= '0;
       end else begin
-        verdict_q <= {verdict_q[VERDICT_DELAY-2:0], verdict_in};
+        distance_q <= distance_in;
+        verdict_q  <= {verdict_q[VERDICT_DELAY-3:0], verdict_in};
       end
     end
   end
@@ -351,7 +474,7 @@ module hbl_tod #(
   logic commit;
   logic give_up;
 
-  assign verdict = verdict_q[VERDICT_DELAY-1];
+  assign verdict = verdict_q[VERDICT_DELAY-2];
   assign command = ctrl.cmd_arm || ctrl.cmd_disarm;
   assign hit = verdict.frame && verdict.equal && arrival_valid_q && arrival_tag_q == verdict.tag;
   assign commit = status.armed && !command && hit;
@@ -387,7 +510,7 @@ module hbl_tod #(
   logic unused_inputs;
   assign unused_inputs = ^{
     psync_mark.bit_offset,
-    product[OFFSET_BITS-1:0],
+    elapsed[OFFSET_BITS-1:0],
     frame_info.ponid,
     frame_info.ponid_ok,
     sync_status.los,
@@ -403,7 +526,7 @@ module hbl_tod #(
 
   // time order
 
-  // the seconds advance modulo 2^48, by two at most after a step
+  // the seconds advance modulo 2^48, by one at most
   logic step_back_q;
   hbl_tod_time_t previous_q;
   sec_t sec_advance;
@@ -420,8 +543,15 @@ module hbl_tod #(
   end
 
   assign sec_advance = now.sec - previous_q.sec;
-  assign forward = sec_advance == sec_t'(1) || sec_advance == sec_t'(2) ||
+  assign forward = sec_advance == sec_t'(1) ||
       sec_advance == '0 && {now.ns, now.frac} >= {previous_q.ns, previous_q.frac};
+
+  localparam int STEP_LIMIT = int'(TOD_STEP_LIMIT);
+
+  ap_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctrl.cmd_step || (signed'(ctrl.step) <= STEP_LIMIT && signed'(ctrl.step) >= -STEP_LIMIT))
+  else $error("time step beyond 999,999,000 ns");
 
   ap_time_forward :
   assert property (@(posedge clk) disable iff (!rst_n) !set_q && !step_back_q |=> forward)

@@ -285,9 +285,9 @@ module tb_tod #(
     case ($urandom_range(
         3, 0
     ))
-      0: magnitude = NS_PER_SECOND - 1;
+      0: magnitude = TOD_STEP_LIMIT;
       1: magnitude = int'($urandom_range(100, 0));
-      default: magnitude = int'($urandom_range(NS_PER_SECOND - 1, 0));
+      default: magnitude = int'($urandom_range(TOD_STEP_LIMIT, 0));
     endcase
     return $urandom_range(1, 0) != 0 ? magnitude : -magnitude;
   endfunction
@@ -472,12 +472,12 @@ module tb_tod #(
         // forward across the boundary
         0: begin
           ns   = NS_PER_SECOND - 1 - int'($urandom_range(1000, 0));
-          step = int'($urandom_range(NS_PER_SECOND - 1, NS_PER_SECOND - ns));
+          step = int'($urandom_range(TOD_STEP_LIMIT, NS_PER_SECOND - ns));
         end
         // back across the boundary
         1: begin
           ns   = int'($urandom_range(1000, 0));
-          step = -int'($urandom_range(NS_PER_SECOND - 1, ns + 17));
+          step = -int'($urandom_range(TOD_STEP_LIMIT, ns + 17));
         end
         // forward and back within the second
         2: begin
@@ -497,13 +497,13 @@ module tb_tod #(
 
     // the extremes and the seconds wrap
     set_time('1, NS_PER_SECOND - 1);
-    step_time(NS_PER_SECOND - 1);
+    step_time(TOD_STEP_LIMIT);
     cycles(3);
     set_time('0, 0);
-    step_time(-(NS_PER_SECOND - 1));
+    step_time(-TOD_STEP_LIMIT);
     cycles(3);
     set_time('0, NS_PER_SECOND - 1);
-    step_time(-(NS_PER_SECOND - 1));
+    step_time(-TOD_STEP_LIMIT);
     cycles(3);
     $display("steps: 200 steps around the boundary, %0d pps", count_pps - previous);
   endtask
