@@ -67,15 +67,38 @@ module hbl_us_burst_builder #(
   ptr_t                        outcome_q;
   logic                        issue;
   logic                        window_taken;
+  logic                        next_taken;
   ptr_t                        held;
-  ptr_t                        tracked;
+  ptr_t                        held_q;
+  ptr_t                        tracked_q;
+  ptr_t                        held_next;
+  ptr_t                        tracked_next;
+  logic                        room_q;
+  logic                        outcome_ready;
   hbl_us_burst_t   [SLOTS-1:0] desc_q;
   hbl_us_profile_t [SLOTS-1:0] profile_q;
 
-  assign held        = issue_q - ended_q - ptr_t'(window_taken);
-  assign tracked     = issue_q - outcome_q;
-  assign burst_ready = !flush && held < ptr_t'(SLOTS) && tracked < ptr_t'(RECORDS);
-  assign issue       = burst_valid && burst_ready;
+  // The distances from the burst counts are kept in registers of their own,
+  // and so is the room they leave at the next edge, so that burst_ready is a
+  // short path into the scheduler's checks.
+  assign held         = held_q - ptr_t'(window_taken);
+  assign held_next    = flush ? '0 : held + ptr_t'(issue);
+  assign tracked_next = tracked_q + ptr_t'(issue) - ptr_t'(outcome_ready);
+  assign burst_ready  = !flush && room_q;
+  assign issue        = burst_valid && burst_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      tracked_q <= '0;
+      room_q    <= 1'b1;
+    end else begin
+      held_q    <= held_next;
+      tracked_q <= tracked_next;
+      room_q    <= held_next - ptr_t'(next_taken) < ptr_t'(SLOTS) &&
+          tracked_next < ptr_t'(RECORDS);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,8 +244,6 @@ module hbl_us_burst_builder #(
 
   // outcomes, in issue order
 
-  logic outcome_ready;
-
   assign outcome_ready = outcome_q != ended_q && packet_done_q[record_of(outcome_q)];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,6 +331,8 @@ module hbl_us_burst_builder #(
       .desc         (desc_q),
       .desc_profile (profile_q),
       .issue_count  (issue_q),
+      .issue_valid  (issue),
+      .issue_start  (burst.start),
       .started_count(started_count),
       .close_count  (close_count),
       .release_count(release_count),
@@ -354,6 +377,7 @@ module hbl_us_burst_builder #(
       .tx_data      (tx_data),
       .tx_en        (tx_en),
       .window_taken (window_taken),
+      .next_taken   (next_taken),
       .abandon      (abandon),
       .abandon_base (abandon_base)
   );
@@ -365,6 +389,16 @@ module hbl_us_burst_builder #(
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_valid && !burst_ready && !flush ##1 burst_valid |-> $stable(burst))
   else $error("offered burst changed before it was taken");
+
+  ap_distances :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q == issue_q - ended_q && tracked_q == issue_q - outcome_q)
+  else $error("burst distances out of step with the burst counts");
+
+  ap_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      room_q == (held < ptr_t'(SLOTS) && tracked_q < ptr_t'(RECORDS)))
+  else $error("burst room out of step with the burst distances");
 
   ap_held_limit :
   assert property (@(posedge clk) disable iff (!rst_n) (issue_q - ended_q) <= ptr_t'(SLOTS))

@@ -19,6 +19,8 @@ module hbl_us_burst_gen #(
     input  hbl_pkg::hbl_us_burst_t   [                SLOTS-1:0]                 desc,
     input  hbl_pkg::hbl_us_profile_t [                SLOTS-1:0]                 desc_profile,
     input  logic                     [             PTR_BITS-1:0]                 issue_count,
+    input  logic                                                                 issue_valid,
+    input  logic                     [hbl_pkg::US_TIME_BITS-1:0]                 issue_start,
     output logic                     [             PTR_BITS-1:0]                 started_count,
     output logic                     [             PTR_BITS-1:0]                 close_count,
     output logic                     [             PTR_BITS-1:0]                 release_count,
@@ -116,12 +118,15 @@ module hbl_us_burst_gen #(
   // time of the transmit word decided in this cycle, one cycle ahead
 
   time_t fetch_time_q;
+  time_t fetch_time_next;
+
+  assign fetch_time_next = now + time_t'(FETCH_AHEAD + STEP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_time_q <= '0;
     end else begin
-      fetch_time_q <= now + time_t'(FETCH_AHEAD + STEP);
+      fetch_time_q <= fetch_time_next;
     end
   end
 
@@ -135,6 +140,7 @@ module hbl_us_burst_gen #(
   pattern_count_t                   head_pattern_words;
   time_t                            head_offset;
   logic                             head_pending;
+  logic           [      SLOTS-1:0] slot_due_q;
   logic                             head_due;
   logic                             head_go;
   logic                             main_free;
@@ -147,8 +153,26 @@ module hbl_us_burst_gen #(
   assign head_pattern_words = pattern_count_t'(PATTERN_WORDS) *
       (pattern_count_t'(head_repeats) + 1'b1);
   assign head_pending = started_q != issue_count;
-  assign head_due = head_pending && $signed(head_offset) < $signed(time_t'(W));
-  assign head_go = advance && head_due && main_free;
+
+  // Every slot is compared with the fetch time one edge ahead, from the start
+  // that it will hold, so that only a select lies between the head and its
+  // due flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_due_q <= '1;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (issue_valid && slot_of(issue_count) == slot_t'(s)) begin
+          slot_due_q[s] <= $signed(issue_start - fetch_time_next) < $signed(time_t'(W));
+        end else begin
+          slot_due_q[s] <= $signed(desc[s].start - fetch_time_next) < $signed(time_t'(W));
+        end
+      end
+    end
+  end
+
+  assign head_due = head_pending && slot_due_q[slot_of(started_q)];
+  assign head_go  = advance && head_due && main_free;
 
   // main generator state
 
@@ -575,6 +599,14 @@ module hbl_us_burst_gen #(
   end
 
 `ifndef SYNTHESIS
+  logic head_due_now;
+
+  assign head_due_now = head_pending && $signed(head_offset) < $signed(time_t'(W));
+
+  ap_head_due :
+  assert property (@(posedge clk) disable iff (!rst_n) head_due == head_due_now)
+  else $error("due flag of the burst start out of step with its start time");
+
   ap_start_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) advance && head_due |-> main_free)
   else $error("burst start while the previous burst is still being built");
