@@ -382,16 +382,23 @@ module hbl_us_grant_sched #(
 
   // preamble and lag of the candidate, from the bank in force
 
-  logic  [PROFILE_BITS-1:0] next_profile;
-  logic  [ REPEAT_BITS-1:0] repeats;
-  time_t                    extra_q;
-
-  assign next_profile = s1_move ? s1_q.entry.grant.profile : s2_q.entry.grant.profile;
-  assign repeats      = profiles[bank_q][next_profile].repeats;
+  // The repeat counts are sampled an edge early, together with the bank and
+  // lag, so that the candidate looks them up without waiting for the
+  // pipeline to move.
+  logic  [            1:0][MAX_PROFILES-1:0][REPEAT_BITS-1:0] repeats_q;
+  logic  [REPEAT_BITS-1:0]                                    repeats;
+  time_t                                                      extra;
 
   always_ff @(posedge clk) begin
-    extra_q <= (time_t'(repeats) << 6) + time_t'(lag_q);
+    for (int b = 0; b < 2; b++) begin
+      for (int p = 0; p < MAX_PROFILES; p++) begin
+        repeats_q[b][p] <= profiles[b][p].repeats;
+      end
+    end
   end
+
+  assign repeats = repeats_q[bank_late_q][s2_q.entry.grant.profile];
+  assign extra   = (time_t'(repeats) << 6) + time_t'(lag_late_q);
 
   // checks
 
@@ -400,8 +407,10 @@ module hbl_us_grant_sched #(
   logic              late_due_q;
   hbl_us_burst_t     burst_q;
   seq_t              wait_seq_q;
-  time_t             wait_slack_q;
-  time_t             wait_deadline_q;
+  time_t             wait_issue_q;
+  time_t             wait_last_q;
+  time_t             wait_slack;
+  time_t             wait_deadline;
   logic              prev_valid_q;
   time_t             prev_end_q;
   time_t             prev_space_q;
@@ -490,6 +499,13 @@ module hbl_us_grant_sched #(
   assign passed   = norm_take && verdict == HBL_GRANT_ISSUED;
   assign prev_age = now - prev_end_q;
 
+  // The held grant keeps its issue time and last issue time as upstream
+  // times, and the slacks are taken from now at every edge. They stay exact
+  // because now advances by STEP at every edge and a held grant is answered
+  // long before a slack could wrap.
+  assign wait_slack    = wait_issue_q - now;
+  assign wait_deadline = wait_last_q - now;
+
   // a grant still held when its last issue time comes is answered LATE at
   // that edge, or at the next free one if an outcome takes the port, and
   // from then on it can no longer be issued
@@ -515,8 +531,8 @@ module hbl_us_grant_sched #(
         burst_valid_q <= 1'b0;
       end else if (waiting_q) begin
         burst_valid_q <= burst_valid_q ||
-            (ring_room && (wait_slack_q[US_TIME_BITS-1] || wait_slack_q == '0));
-        late_due_q <= wait_deadline_q[US_TIME_BITS-1] || wait_deadline_q == '0;
+            (ring_room && (wait_slack[US_TIME_BITS-1] || wait_slack == '0));
+        late_due_q <= wait_deadline[US_TIME_BITS-1] || wait_deadline == '0;
       end
 
       // the previous burst is forgotten once its window has ended
@@ -542,17 +558,10 @@ module hbl_us_grant_sched #(
       burst_q.lead    <= lead_late_q;
       burst_q.lag     <= lag_late_q;
       wait_seq_q      <= s2_q.entry.seq;
-      wait_slack_q    <= slack - time_t'(STEP);
-      wait_deadline_q <= deadline_slack - time_t'(STEP);
-      next_end_q      <= entry_start + s2_q.tail + extra_q;
+      wait_issue_q    <= slack + now;
+      wait_last_q     <= deadline_slack + now;
+      next_end_q      <= entry_start + s2_q.tail + extra;
       next_space_q    <= first_bit + time_t'(SPACING_BITS);
-    end else begin
-      if (!wait_slack_q[US_TIME_BITS-1] && wait_slack_q != '0) begin
-        wait_slack_q <= wait_slack_q - time_t'(STEP);
-      end
-      if (!wait_deadline_q[US_TIME_BITS-1] && wait_deadline_q != '0) begin
-        wait_deadline_q <= wait_deadline_q - time_t'(STEP);
-      end
     end
     if (issue_fire) begin
       prev_end_q   <= next_end_q;
@@ -574,12 +583,16 @@ module hbl_us_grant_sched #(
   hbl_grant_status_e                      reject_status;
   logic              [GRANT_TAG_BITS-1:0] reject_tag;
 
+  logic                                   checked_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_valid_q <= 1'b0;
+      checked_q      <= 1'b0;
       flush_q        <= 1'b0;
     end else begin
       reject_valid_q <= (norm_take && !passed) || flush_take || flush_wait;
+      checked_q      <= passed;
       flush_q        <= flush_start && !flushing_q;
     end
   end
@@ -614,8 +627,7 @@ module hbl_us_grant_sched #(
 
   hbl_us_responses #(
       .grant_rsp_t(grant_rsp_t),
-      .Ring       (RING),
-      .SeqBits    (SEQ_BITS)
+      .Ring       (RING)
   ) u_responses (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -625,7 +637,7 @@ module hbl_us_grant_sched #(
       .issue              (issue_fire),
       .issue_tag          (burst_q.tag),
       .issue_bank         (burst_q.bank),
-      .issue_seq          (wait_seq_q),
+      .check_edge         (checked_q),
       .outcome_valid      (outcome_valid),
       .outcome            (outcome),
       .snapshot           (snapshot),

@@ -1,7 +1,6 @@
 module hbl_us_responses #(
     parameter type grant_rsp_t = hbl_pkg::hbl_grant_rsp_t,
-    parameter int unsigned Ring = 8,
-    parameter int unsigned SeqBits = 8
+    parameter int unsigned Ring = 8
 ) (
     input  logic                                                     clk,
     // rst_n also disables the checks at the end of the module
@@ -14,10 +13,7 @@ module hbl_us_responses #(
     input  logic                                                     issue,
     input  logic                       [hbl_pkg::GRANT_TAG_BITS-1:0] issue_tag,
     input  logic                                                     issue_bank,
-    // grant order, kept for the checks only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       [                SeqBits-1:0] issue_seq,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                     check_edge,
     input  logic                                                     outcome_valid,
     input  hbl_pkg::hbl_us_outcome_t                                 outcome,
     input  logic                                                     snapshot,
@@ -63,7 +59,9 @@ module hbl_us_responses #(
   ring_count_t                                    ring_count_next;
 
   assign verdict         = reject_valid || issue;
-  assign pop             = forced_q || (!verdict && outcomes_q != '0);
+  // the check edge of a grant that passed carries no outcome either, so
+  // that the port alone tells which edge the grant was checked at
+  assign pop             = forced_q || (!verdict && !check_edge && outcomes_q != '0);
   assign ring_count_next = ring_count_q + ring_count_t'(issue) - ring_count_t'(pop);
 
   // outcomes wait for the end of their packet, so a slow payload source can
@@ -193,26 +191,26 @@ module hbl_us_responses #(
 `endif
 
 `ifdef HBL_US_RESPONSES_CHECKS
-  logic [   RING-1:0][SeqBits-1:0] ring_seq_q;
-  logic [SeqBits-1:0]              outcome_seq_q;
-  logic                            outcome_seen_q;
-  logic [SeqBits-1:0]              outcome_step;
+  // issue numbers, wider than the ring, for the outcome order
+  typedef logic [RING_BITS+1:0] issue_number_t;
 
-  assign outcome_step = ring_seq_q[pop_ptr_q] - outcome_seq_q;
+  issue_number_t            issued_q;
+  issue_number_t            answered_q;
+  issue_number_t [RING-1:0] ring_number_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outcome_seq_q  <= '0;
-      outcome_seen_q <= 1'b0;
-    end else if (pop) begin
-      outcome_seq_q  <= ring_seq_q[pop_ptr_q];
-      outcome_seen_q <= 1'b1;
+      issued_q   <= '0;
+      answered_q <= '0;
+    end else begin
+      issued_q   <= issued_q + issue_number_t'(issue);
+      answered_q <= answered_q + issue_number_t'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      ring_seq_q[push_ptr_q] <= issue_seq;
+      ring_number_q[push_ptr_q] <= issued_q;
     end
   end
 
@@ -261,10 +259,9 @@ module hbl_us_responses #(
   assert property (@(posedge clk) disable iff (!rst_n) !outcome_valid || outcomes_q < ring_count_q)
   else $error("outcome for a grant without an ISSUED verdict");
 
-  // successive outcomes belong to later grants, within the span of the queue
+  // each outcome belongs to the next issued grant still unanswered
   ap_outcome_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(pop && outcome_seen_q) || (outcome_step != '0 && !outcome_step[SeqBits-1]))
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || ring_number_q[pop_ptr_q] == answered_q)
   else $error("outcome out of issue order");
 `endif
   `undef HBL_US_RESPONSES_CHECKS

@@ -438,24 +438,32 @@ void UsEnv::write_shadow_profiles(const std::vector<UsProfile>& profiles) {
 
 // A grant checked during the commit's access may take either bank, so the
 // check fails the stimulus. Pending is judged before and after the access.
+// The commit applies from the end of its access, so when pending did not
+// change the expected bank switches before PROFILE_BANK is read back, as
+// grants are checked during that read. Otherwise the read decides, and a
+// grant checked during it fails the stimulus too.
 bool UsEnv::commit_profiles() {
   const bool pending_before = profiles_pending();
   commit_in_progress_ = true;
   write(kRegProfileBank, kProfileCommit);
   commit_in_progress_ = false;
   const bool pending_after = profiles_pending();
-  const uint32_t bank = read(kRegProfileBank);
-  bool switched = false;
-  if (pending_before != pending_after) {
-    switched = (bank & 1) != active_bank_;
-  } else {
-    switched = !pending_before;
-    if ((bank & 1) != (active_bank_ ^ unsigned(switched))) {
-      fail("PROFILE_BANK.active " + std::to_string(bank & 1) + " after a commit " +
-           (switched ? "that applies" : "ignored while pending"));
-    }
+  const bool decided = pending_before == pending_after;
+  bool switched = decided && !pending_before;
+  if (switched) {
+    active_bank_ ^= 1;
+    use_active_bank();
   }
-  if (switched) active_bank_ ^= 1;
+  commit_in_progress_ = !decided;
+  const uint32_t bank = read(kRegProfileBank);
+  commit_in_progress_ = false;
+  if (!decided) {
+    switched = (bank & 1) != active_bank_;
+    if (switched) active_bank_ ^= 1;
+  } else if ((bank & 1) != active_bank_) {
+    fail("PROFILE_BANK.active " + std::to_string(bank & 1) + " after a commit " +
+         (switched ? "that applies" : "ignored while pending"));
+  }
   use_active_bank();
   const bool pending_now = profiles_pending();
   if (pending_now == pending_after && bool(bank & 2) != pending_now) {

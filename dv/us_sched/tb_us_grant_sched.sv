@@ -389,6 +389,7 @@ module tb_us_grant_sched #(
         logic [1:0] banks_before;
         logic [1:0] banks_after;
         bit expect_verdict;
+        bit checked_here;
         bit expect_issue;
         grant_t expect_grant;
         hbl_grant_status_e expect_status;
@@ -497,6 +498,7 @@ module tb_us_grant_sched #(
         // verdicts
         expect_verdict = 1'b0;
         expect_issue   = 1'b0;
+        checked_here   = 1'b0;
         if (flush_mode) begin
           if (handshake) begin
             fail("burst issued during a flush");
@@ -560,9 +562,10 @@ module tb_us_grant_sched #(
             check_t stale;
             check_t chosen;
             grant_t grant;
-            grant  = pending.pop_front();
-            fresh  = evaluate(grant, edge_n, edge_n);
-            stale  = evaluate(grant, edge_n, edge_n - longint'(AMBIGUITY));
+            grant = pending.pop_front();
+            checked_here = 1'b1;
+            fresh = evaluate(grant, edge_n, edge_n);
+            stale = evaluate(grant, edge_n, edge_n - longint'(AMBIGUITY));
             chosen = fresh;
             if (fresh.status != stale.status || fresh.u0 != stale.u0) begin
               ambiguous++;
@@ -653,10 +656,14 @@ module tb_us_grant_sched #(
         end
 
         // outcomes
+        // a check edge carries no outcome, whatever the check gave
+        if (checked_here && grant_rsp_valid && !rsp_verdict) begin
+          fail("outcome at the check edge of a grant");
+        end
         if (arrived.size() != 0 && arrived[0].arrival < edge_n) begin
-          if (!grant_rsp_valid) begin
+          if (!grant_rsp_valid && !checked_here) begin
             fail("outcome held back at an idle edge");
-          end else if (rsp_verdict) begin
+          end else if (rsp_verdict || checked_here) begin
             outcome_delayed++;
           end
         end
