@@ -16,9 +16,14 @@ auto capture_key(const Capture& c) {
   return std::make_tuple(c.armed, c.done, c.missed, c.target, time_key(c.captured), c.raised);
 }
 
+auto pending_key(const PendingFrame& p) {
+  return p.valid ? std::make_tuple(true, p.edge, p.sfc, time_key(p.time))
+                 : std::make_tuple(false, uint64_t(0), uint64_t(0), time_key(Time()));
+}
+
 auto account_key(const Account& a) {
   return std::make_tuple(a.known, a.running, a.applied, time_key(a.time), a.incr, a.pps,
-                         capture_key(a.capture));
+                         capture_key(a.capture), pending_key(a.pending));
 }
 
 }  // namespace
@@ -159,56 +164,107 @@ void TodModel::frame(uint64_t edge, uint64_t sfc, unsigned offset) {
 
 void TodModel::sync_lost(uint64_t edge) { losses_[edge] = true; }
 
-void TodModel::advance(Account& account, uint64_t index, bool apply) const {
-  if (apply) {
-    account.applied = true;
-    if (commands_ & kRate) account.incr = staged_.incr & kIncrMask;
-    if (commands_ & kArm) {
-      account.capture.armed = true;
-      account.capture.done = false;
-      account.capture.missed = false;
-      account.capture.target = staged_.capture_sfc & kSfcMask;
-    } else if (commands_ & kDisarm) {
-      account.capture.armed = false;
-    }
-  }
+namespace {
 
-  Capture& capture = account.capture;
-  const auto frame = frames_.find(index);
-  if (frame != frames_.end() && capture.armed) {
-    if (frame->second.first == capture.target) {
-      capture.captured = capture_time(account.time, account.incr, frame->second.second, width_);
+void compare(Capture& capture, PendingFrame& pending) {
+  if (capture.armed) {
+    if (pending.sfc == capture.target) {
+      capture.captured = pending.time;
       capture.done = true;
       capture.armed = false;
       capture.raised = true;
-    } else if (sfc_past(frame->second.first, capture.target)) {
+    } else if (sfc_past(pending.sfc, capture.target)) {
       capture.missed = true;
       capture.armed = false;
       capture.raised = true;
     }
   }
-  if (losses_.count(index) && capture.armed) {
-    capture.missed = true;
-    capture.armed = false;
-    capture.raised = true;
+  pending.valid = false;
+}
+
+}  // namespace
+
+void TodModel::advance(const Account& account, uint64_t index, bool apply, std::vector<Account>& out) const {
+  // at most two from the arm, each split once more below
+  std::vector<Account> branches(1, account);
+  branches.reserve(4);
+  if (apply) {
+    Account& base = branches.front();
+    base.applied = true;
+    if (commands_ & kRate) base.incr = staged_.incr & kIncrMask;
+    if (commands_ & kArm) {
+      // a pending SFC may have been compared before the arm took effect
+      if (base.pending.valid) {
+        Account decoded = base;
+        compare(decoded.capture, decoded.pending);
+        branches.push_back(decoded);
+      }
+      // arm and disarm together clear the status and leave it disarmed
+      for (Account& branch : branches) {
+        branch.capture.armed = !(commands_ & kDisarm);
+        branch.capture.done = false;
+        branch.capture.missed = false;
+        branch.capture.target = staged_.capture_sfc & kSfcMask;
+      }
+    } else if (commands_ & kDisarm) {
+      base.capture.armed = false;
+    }
   }
 
-  const Time before = account.time;
-  if (apply && (commands_ & kSet)) {
-    account.time.sec = staged_.set_sec & kSecMask;
-    account.time.ns = staged_.set_ns;
-    account.time.frac = 0;
-    account.known = true;
-    account.pps = false;
-    return;
+  const auto frame = frames_.find(index);
+  const bool loss = losses_.count(index) != 0;
+  if (frame != frames_.end()) {
+    for (Account& branch : branches) {
+      if (branch.pending.valid) compare(branch.capture, branch.pending);
+      branch.pending.valid = true;
+      branch.pending.edge = index;
+      branch.pending.sfc = frame->second.first;
+      branch.pending.time = capture_time(branch.time, branch.incr, frame->second.second, width_);
+    }
   }
-  if (!account.running) {
-    account.pps = false;
-    return;
+
+  // An armed capture compares a pending SFC at this edge or waits for a
+  // later one. A loss of sync at the last edge of the window may still come
+  // first, and one at the PSync edge itself never does.
+  for (size_t i = 0, count = branches.size(); i < count; i++) {
+    const PendingFrame pending = branches[i].pending;
+    if (!pending.valid || !branches[i].capture.armed) continue;
+    const bool last = index + 1 >= pending.edge + kDecodeEdges;
+    const bool forced = (last && !loss) || (loss && index == pending.edge);
+    Account compared = branches[i];
+    compare(compared.capture, compared.pending);
+    if (forced) branches[i] = compared;
+    else branches.push_back(compared);
   }
-  account.time = add_units(account.time, account.incr);
-  if (apply && (commands_ & kStep)) account.time = add_ns(account.time, staged_.step);
-  account.pps = account.time.sec == ((before.sec + 1) & kSecMask);
+
+  for (Account& branch : branches) {
+    Capture& capture = branch.capture;
+    if (branch.pending.valid && index + 1 >= branch.pending.edge + kDecodeEdges) branch.pending.valid = false;
+    if (loss) {
+      if (capture.armed) {
+        capture.missed = true;
+        capture.armed = false;
+        capture.raised = true;
+      }
+      branch.pending.valid = false;
+    }
+
+    const Time before = branch.time;
+    if (apply && (commands_ & kSet)) {
+      branch.time.sec = staged_.set_sec & kSecMask;
+      branch.time.ns = staged_.set_ns;
+      branch.time.frac = 0;
+      branch.known = true;
+      branch.pps = false;
+    } else if (!branch.running) {
+      branch.pps = false;
+    } else {
+      branch.time = add_units(branch.time, branch.incr);
+      if (apply && (commands_ & kStep)) branch.time = add_ns(branch.time, staged_.step);
+      branch.pps = branch.time.sec == ((before.sec + 1) & kSecMask);
+    }
+    out.push_back(branch);
+  }
 }
 
 bool TodModel::edge(uint64_t index, bool pps, uint64_t sec, uint32_t ns) {
@@ -248,14 +304,8 @@ bool TodModel::edge(uint64_t index, bool pps, uint64_t sec, uint32_t ns) {
     }
     for (const Account& base : starts) {
       const bool can_apply = open_ && index >= first_edge_ && !base.applied;
-      if (can_apply) {
-        Account applied = base;
-        advance(applied, index, true);
-        next.push_back(applied);
-      }
-      Account plain = base;
-      advance(plain, index, false);
-      next.push_back(plain);
+      if (can_apply) advance(base, index, true, next);
+      advance(base, index, false, next);
     }
   }
   accounts_.swap(next);
@@ -299,6 +349,12 @@ std::string TodModel::describe() const {
                   static_cast<unsigned long long>(a.capture.target),
                   to_string(a.capture.captured).c_str());
     text += line;
+    if (a.pending.valid) {
+      std::snprintf(line, sizeof line, ", SFC 0x%llx of edge %llu not compared yet",
+                    static_cast<unsigned long long>(a.pending.sfc),
+                    static_cast<unsigned long long>(a.pending.edge));
+      text += line;
+    }
   }
   return text;
 }

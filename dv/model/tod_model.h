@@ -17,6 +17,8 @@ constexpr uint64_t kSfcMask = (uint64_t(1) << 51) - 1;
 constexpr uint32_t kNsPerSecond = 1000000000;
 constexpr int32_t kStepLimit = 999999000;
 constexpr uint32_t kSetNsLimit = 999999999;
+// a frame's SFC is compared at one of this many edges from its PSync edge on
+constexpr uint64_t kDecodeEdges = 64;
 
 // TOD_CTRL bits
 constexpr uint32_t kSet = 1u << 0;
@@ -68,6 +70,14 @@ struct Capture {
   bool raised = false;  // TOD_CAPTURE since software last cleared it
 };
 
+// a frame received in sync whose SFC has not been compared yet
+struct PendingFrame {
+  bool valid = false;
+  uint64_t edge = 0;  // P, the edge that sampled its PSync's first bit
+  uint64_t sfc = 0;
+  Time time;  // t(P) + floor(o x increment / W)
+};
+
 // One account of the unit that is consistent with every edge seen so far.
 struct Account {
   bool known = false;    // false until a set or a line reset fixes the time
@@ -77,6 +87,7 @@ struct Account {
   uint64_t incr = 0;
   bool pps = false;  // pps expected at the next edge
   Capture capture;
+  PendingFrame pending;
 
   bool operator<(const Account& other) const;
   bool operator==(const Account& other) const;
@@ -86,7 +97,10 @@ struct Account {
 // order, each with the pps, tod_sec and tod_ns sampled at it. A command or
 // the start after a line reset takes effect at one edge of a window that is
 // only known to lie between two edges, so every admissible edge is kept as a
-// separate account. Accounts that disagree with an observed edge, or later
+// separate account. The SFC of a frame is compared at an edge that is only
+// known to lie in the first kDecodeEdges edges from its PSync edge, so where
+// that order matters against an arm or a loss of sync, both orders are kept
+// as accounts too. Accounts that disagree with an observed edge, or later
 // with a register read, are dropped.
 class TodModel {
  public:
@@ -115,7 +129,7 @@ class TodModel {
   void line_release(uint64_t first_edge, uint64_t latency);
 
   // a frame received in sync with a valid SFC, its PSync's first bit sampled
-  // at `edge` with bit offset `offset`
+  // at `edge` with bit offset `offset`; given before that edge
   void frame(uint64_t edge, uint64_t sfc, unsigned offset);
   // loss of sync at `edge`
   void sync_lost(uint64_t edge);
@@ -140,7 +154,7 @@ class TodModel {
   uint64_t edges_seen() const { return edges_seen_; }
 
  private:
-  void advance(Account& account, uint64_t index, bool apply) const;
+  void advance(const Account& account, uint64_t index, bool apply, std::vector<Account>& out) const;
   void merge();
 
   int width_;

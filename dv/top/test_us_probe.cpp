@@ -927,7 +927,9 @@ HBL_TEST(probe_tod_steps) {
 // is swept from well before the PSync edge P, across it and across the PSBd
 // that carries the SFC. Armed before P the frame is compared; armed after
 // its SFC was decoded it is not; in between either. The two accesses armed
-// more than 64 cycles before P must give the exact time.
+// more than 64 cycles before P must give the exact time. Then the signal is
+// lost a few edges after the PSync of a frame armed for, which ends the
+// capture done, with the exact time, or missed.
 HBL_TEST(probe_tod_capture_now) {
   UsEnv env(h);
   h.set_watchdog(~uint64_t(0) / 2);
@@ -936,9 +938,15 @@ HBL_TEST(probe_tod_capture_now) {
 
   env.start_line(unsigned(h.random_below(width)), false, h.random(), 0);
   size_t fed = 0;
+  uint64_t lost_at = 0;
   auto env_rx = h.rx_source;
   h.rx_source = [&](uint64_t cycle, uint64_t& data, bool& sd) {
+    const bool was_in_sync = env.in_sync();
     env_rx(cycle, data, sd);
+    if (was_in_sync && !env.in_sync()) {
+      lost_at = cycle;
+      watch.model.sync_lost(cycle);
+    }
     while (fed < env.frames().size()) {
       const FrameArrival& frame = env.frames()[fed++];
       if (frame.in_sync) {
@@ -983,12 +991,8 @@ HBL_TEST(probe_tod_capture_now) {
              a.capture.missed == bool(status & kCaptureMissed) && a.capture.raised == raised;
     });
     if (agree == 0) {
-      const bool open = edges.first >= psync && (status & kCaptureDone);
       watch.fail("arm from edge " + num(edges.first) + " to " + num(edges.second) + ", P " + num(psync) +
                  ": TOD_CAP_STATUS " + hex(status) + " TOD_CAPTURE " + num(raised) +
-                 (open ? " (the frame was compared, which the rule allows for an arm that starts before its SFC "
-                         "is decoded, and the model does not)"
-                       : "") +
                  "; model: " + watch.model.describe());
     }
     bool time_exact = false;
@@ -1011,6 +1015,10 @@ HBL_TEST(probe_tod_capture_now) {
       watch.fail("arm completed at edge " + num(edges.second) + ", before P " + num(psync) +
                  ", but the frame was not compared");
     }
+    if ((status & kCaptureDone) && edges.first >= psync + tod_model::kDecodeEdges) {
+      watch.fail("arm started at edge " + num(edges.first) + ", " + num(edges.first - psync) +
+                 " edges after P, but the frame was compared");
+    }
     std::printf("probe_tod_capture_now: arm from edge P%+" PRId64 " to P%+" PRId64 ": status %s%s\n",
                 int64_t(edges.first) - int64_t(psync), int64_t(edges.second) - int64_t(psync), hex(status).c_str(),
                 (status & kCaptureDone) ? (time_exact ? ", time exact" : ", time not the model's") : "");
@@ -1023,5 +1031,73 @@ HBL_TEST(probe_tod_capture_now) {
   std::printf("probe_tod_capture_now: %u compared, %u not compared, %u with the model's time\n", compared,
               not_compared, exact);
   if (compared == 0 || not_compared == 0) watch.fail("stimulus: the sweep did not reach both sides");
+
+  // loss of signal after the PSync of the frame armed for, the last case
+  // past the decode window
+  unsigned done_at_loss = 0, missed_at_loss = 0;
+  for (uint64_t after : {1, 3, 6, 12, 24, 40, 56, 63, 80}) {
+    env.run_to_frame(env.newest_frame()->index + 1, 400);
+    const FrameArrival current = *env.newest_frame();
+    const uint64_t psync = current.psync_edge + env.frame_edges();
+    watch.stage_capture((current.sfc + 1) & kFieldMask);
+    watch.command(tod_model::kArm, "arm");
+    env.run_to_edge(psync + after);
+    lost_at = 0;
+    env.set_signal(false);
+    env.run_to_edge(psync + after + 300);
+    env.set_signal(true);
+    env.run_to_edge(psync + 3000);
+
+    const uint32_t status = watch.read(kRegTodCapStatus);
+    tod_model::Time captured;
+    const uint32_t sec_low = watch.read(kRegTodCapSecLo);
+    const uint32_t sec_high = watch.read(kRegTodCapSecHi);
+    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
+    captured.ns = watch.read(kRegTodCapNs);
+    const uint32_t frac = watch.read(kRegTodCapFrac);
+    const bool raised = (watch.read(kRegIrqStatus) & kEventTodCapture) != 0;
+    const std::string where = "loss of sync at edge " + num(lost_at) + ", P " + num(psync);
+    if (lost_at <= psync) {
+      watch.fail("stimulus: " + where + ", not after P");
+      break;
+    }
+    const uint64_t distance = lost_at - psync;
+    const size_t agree = watch.model.filter([&](const tod_model::Account& a) {
+      return a.capture.armed == bool(status & kCaptureArmed) && a.capture.done == bool(status & kCaptureDone) &&
+             a.capture.missed == bool(status & kCaptureMissed) && a.capture.raised == raised;
+    });
+    if (agree == 0) {
+      watch.fail(where + ": TOD_CAP_STATUS " + hex(status) + " TOD_CAPTURE " + num(raised) +
+                 "; model: " + watch.model.describe());
+    }
+    const bool done = (status & kCaptureDone) != 0, missed = (status & kCaptureMissed) != 0;
+    if (done == missed || (status & kCaptureArmed) || !raised) {
+      watch.fail(where + ": TOD_CAP_STATUS " + hex(status) + " TOD_CAPTURE " + num(raised) +
+                 ", expected done or missed, raised");
+    }
+    if (!done && distance >= tod_model::kDecodeEdges) {
+      watch.fail(where + ": " + num(distance) + " edges after P, but the frame was not compared");
+    }
+    bool time_exact = false;
+    if (done) {
+      time_exact = watch.model.filter([&](const tod_model::Account& a) {
+        return a.capture.captured.sec == captured.sec && a.capture.captured.ns == captured.ns &&
+               uint32_t(a.capture.captured.frac >> 12) == frac;
+      }) != 0;
+      if (!time_exact) {
+        watch.fail(where + ": time " + num(captured.sec) + " s " + num(captured.ns) + " ns frac " + hex(frac) +
+                   " equals no account; model: " + watch.model.describe());
+      }
+    }
+    done_at_loss += done;
+    missed_at_loss += missed;
+    std::printf("probe_tod_capture_now: loss of sync at edge P+%" PRIu64 ": status %s%s\n", distance,
+                hex(status).c_str(), done ? (time_exact ? ", time exact" : ", time not the model's") : "");
+
+    if (raised) watch.write(kRegIrqStatus, kEventTodCapture);
+    if (!env.lock()) h.fatal("tod: no sync after the loss of signal");
+    watch.model.clear_raised();
+  }
+  std::printf("probe_tod_capture_now: loss of sync after P: %u done, %u missed\n", done_at_loss, missed_at_loss);
   if (!h.failed()) std::printf("probe_tod_capture_now: capture status and every edge of the time equal to the model\n");
 }
