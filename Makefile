@@ -27,10 +27,20 @@ HARNESS_JOBS ?= 2
 WRAPPER := syn/hbl_onu_phy_build.sv
 WRAPPER_TOP := hbl_onu_phy_build
 
+# a make called from a recipe of this one shares its job slots
+ifeq ($(MAKELEVEL),0)
 MAKEFLAGS += --no-print-directory --output-sync=target --keep-going -j$(JOBS)
+endif
 export TEST_LIST PYTHON VERILATOR SIM_TAG SIM_RUN TEST_TIMEOUT
 export PYTHONDONTWRITEBYTECODE := 1
 export HARNESS_ROOT := $(abspath $(OUT)/top)
+
+# coverage in CI: the unit testbenches and the tests named in COVERAGE_LIST
+COVERAGE_LIST := dv/tests_coverage.list
+COVERAGE_CI_OUT := $(OUT)/cov
+COVERAGE_CI_RESULT := $(COVERAGE_CI_OUT)/coverage.result
+COVERAGE_CI_IDS := $(patsubst %.coverage,%.verilator,$(filter %.coverage,\
+  $(shell $(RUN_TEST) --ids $(TEST_LIST) coverage $(COVERAGE_LIST))))
 
 # results: every check writes one record, PASS or FAIL, and never stops make
 
@@ -91,14 +101,14 @@ all: ci
 include dv/formal/formal.mk
 
 # the summary counts results only; a failed harness build fails its tests
-ci: $(HARNESSES) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS) \
-	$(FORMAL_RESULTS)
+ci: $(HARNESSES) $(TEST_RESULTS) $(COVERAGE_CI_RESULT) $(OUT)/mutants.result $(LINT_RESULTS) \
+	$(ELAB_RESULTS) $(FORMAL_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)
 	$(call summary,$^)
 
-test: $(HARNESSES) $(TEST_RESULTS)
+test: $(HARNESSES) $(TEST_RESULTS) $(COVERAGE_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 test-all: $(ALL_HARNESSES) $(ALL_TEST_RESULTS)
@@ -133,6 +143,16 @@ $(HARNESS_ROOT)/%.stamp: FORCE
 	@if env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD=$(basename $*) \
 	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=$(HARNESS_JOBS) build \
 	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@
+
+# coverage in CI: every unit testbench and the top-level tests named in
+# COVERAGE_LIST run again under Verilator with the coverage option, in a
+# folder of their own, and one record merges their data
+
+
+$(COVERAGE_CI_RESULT): FORCE
+	+@$(MAKE) $@ OUT=$(COVERAGE_CI_OUT) COVERAGE=1 ONLY='$(COVERAGE_CI_IDS)' \
+	  > $(COVERAGE_CI_OUT).log 2>&1; \
+	[ -f $@ ] || echo "FAIL coverage (no record, see $(COVERAGE_CI_OUT).log)" > $@
 
 # mutants: each drawn row of the table applied to a copy and run against its test
 

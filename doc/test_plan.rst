@@ -212,3 +212,54 @@ synchronizer's hysteresis by k-induction at both widths (``dv/formal/``),
 and the same properties run as assertions in the simulator. The grant
 queue's ordering and bounded issue are asserted in simulation but not yet
 proved.
+
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` is measured by Verilator
+(``--coverage-line``) over the Verilator runs of the unit testbenches and
+the top-level tests. With ``COVERAGE=1``, ``make ci`` and ``make test``
+build those runs with coverage, and the record ``coverage.result`` merges
+their data and passes when lines and branches of ``rtl/`` each reach 90 %.
+A run without data, or with data older than the run, fails the record.
+``make coverage`` does the same alone, in its own folder, and leaves
+annotated sources there. The simulator measures no coverage.
+
+Lines that no test can reach are excluded in the RTL between
+``verilator coverage_off`` and ``verilator coverage_on`` pragmas, under a
+comment that gives the reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Reason
+   * - ``hbl_hec_decoder.sv``
+     - 53-97
+     - constant-table functions, run at elaboration only
+   * - ``hbl_rs_syndrome.sv``
+     - 27-37
+     - constant-table function, run at elaboration only
+   * - ``hbl_rs_correct.sv``
+     - 51-81
+     - constant-table functions, run at elaboration only
+   * - ``hbl_rs_encoder.sv``
+     - 34-63
+     - generator and fold-table functions, run at elaboration only
+   * - ``hbl_regs_apb.sv``
+     - 217-220
+     - default arm of the handshake state machine, reached only from the
+       unused fourth encoding
+   * - ``hbl_regs_profiles.sv``
+     - 84, 112
+     - default arms of the field decode, as fields 5 to 7 of a profile are
+       not registers and never decoded
+
+``cover_regs_clamps`` writes every clamped line-domain field at its limit,
+one past it and at the far end of its encoding, and reads each back against
+the register model. Verilator counts no hit for a function branch that ends
+in ``return``, so the clamp branches of ``hbl_regs_line.sv`` stay uncounted,
+although this test shows their results. The burst-builder benches send one
+packet longer than the received-word count can hold (2^17 words), which
+must still be reported as a length mismatch.

@@ -1,33 +1,57 @@
-# coverage: line and branch coverage of the RTL over every Verilator testbench
-# and harness test, built and run in their own folder
+# line and branch coverage of rtl/ over the Verilator runs
 
-COVERAGE_OUT ?= $(OUT)/coverage
+COVERAGE ?= 0
+COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= 3
 # The counters placed in functions count as side effects where a function is
 # called in a case item, which is harmless, so that warning is off.
 COVERAGE_FLAGS ?= --coverage-line -Wno-SIDEEFFECT
 VERILATOR_COVERAGE ?= verilator_coverage
 
-coverage_dir = $(abspath $(COVERAGE_OUT))
-COVERAGE_IDS = $(filter %.verilator,$(TEST_IDS))
+# OUT comes from the command line here, as the includer sets its default later
+COVERAGE_RESULT := $(or $(OUT),build)/coverage.result
+COVERAGE_RESULTS := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_RESULT))
+COVERAGE_OUT ?= $(or $(OUT),build)/coverage
+
+coverage_dir = $(abspath $(OUT))/coverage
+coverage_ids = $(filter %.verilator,$(TEST_IDS))
+coverage_test_results = $(filter %.verilator.result,$(TEST_RESULTS))
+coverage_harnesses = $(filter %.verilator.stamp,$(HARNESSES))
+
+# With COVERAGE=1 the Verilator runs and harness builds take the option, and
+# the simulator's builds and runs stay as they are. The mark is touched as
+# make starts, so data older than it, left by an earlier run, is refused.
+ifeq ($(COVERAGE),1)
+coverage_mark := $(or $(OUT),build)/coverage/start
+$(shell mkdir -p $(dir $(coverage_mark))data && touch $(coverage_mark))
+%.verilator.result: export VERILATOR_EXTRA = $(COVERAGE_FLAGS)
+%.verilator.result: export COVERAGE_DIR = $(coverage_dir)/data
+%.verilator.stamp: export VERILATOR_EXTRA = $(COVERAGE_FLAGS)
+endif
 
 .PHONY: coverage
 
-# A failing test still leaves its data, so the figures are written first and
-# the target fails after them.
+# The prerequisites name lists that the includer defines after this file.
+.SECONDEXPANSION:
+
+# The record merges the data of the selected Verilator runs. Data missing or
+# left from an earlier run, a tool failure or a line of the data not
+# understood fails it, as do figures below the minimum.
+$(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
+	@mkdir -p $(@D)
+	@if $(PYTHON) dv/coverage_summary.py --min $(COVERAGE_MIN) --tool $(VERILATOR_COVERAGE) \
+	  --since $(coverage_dir)/start $(coverage_dir) $(coverage_dir)/data $(coverage_ids) \
+	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	  echo "$$verdict coverage ($$(tail -n 1 $(basename $@).log), see $(basename $@).log)" > $@
+
+# A developer's run of every Verilator test with coverage, apart from other
+# results. The figures come first, then the records of the tests.
 coverage:
-	@[ -n "$(strip $(COVERAGE_IDS))" ] || { echo "FAIL coverage: no Verilator test selected"; exit 1; }
-	@rm -rf $(coverage_dir)/data $(coverage_dir)/annotated $(coverage_dir)/test
-	@mkdir -p $(coverage_dir)/data
-	@env -u MAKEFLAGS -u MAKELEVEL $(MAKE) test \
-	  OUT=$(coverage_dir) JOBS=$(COVERAGE_JOBS) ONLY='$(COVERAGE_IDS)' \
-	  VERILATOR_EXTRA='$(COVERAGE_FLAGS)' COVERAGE_DIR=$(coverage_dir)/data \
-	  > $(coverage_dir)/tests.log 2>&1 || true
-	@tail -n 1 $(coverage_dir)/tests.log
-	@$(VERILATOR_COVERAGE) --write $(coverage_dir)/merged.dat $(coverage_dir)/data/*.dat
-	@$(PYTHON) dv/coverage_summary.py $(coverage_dir)/merged.dat $(coverage_dir) \
-	  $(coverage_dir)/tests.log
-	@$(VERILATOR_COVERAGE) --annotate $(coverage_dir)/annotated --annotate-min 1 \
-	  --write-info $(coverage_dir)/rtl.info $(coverage_dir)/rtl.dat > /dev/null
-	@echo "annotated sources: $(coverage_dir)/annotated"
-	@tail -n 1 $(coverage_dir)/tests.log | grep -q ', 0 failed$$'
+	@mkdir -p $(COVERAGE_OUT)
+	@env -u MAKEFLAGS -u MAKELEVEL $(MAKE) $(COVERAGE_OUT)/coverage.result \
+	  OUT=$(COVERAGE_OUT) JOBS=$(COVERAGE_JOBS) ONLY='$(coverage_ids)' COVERAGE=1 \
+	  TEST_LIST=$(TEST_LIST)
+	@cat $(COVERAGE_OUT)/coverage/summary.txt 2>/dev/null || cat $(COVERAGE_OUT)/coverage.log
+	@echo "annotated sources: $(abspath $(COVERAGE_OUT))/coverage/annotated"
+	$(call summary,$(addprefix $(COVERAGE_OUT)/test/,$(addsuffix .result,$(coverage_ids))) \
+	  $(COVERAGE_OUT)/coverage.result)

@@ -1,18 +1,33 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from a merged Verilator coverage file.
+"""Line and branch coverage of rtl/ from the Verilator coverage data of a run.
 
-usage: coverage_summary.py MERGED.dat OUTDIR [TESTS.log]
+usage: coverage_summary.py [--min PERCENT] [--tool VERILATOR_COVERAGE]
+                           [--since FILE] OUTDIR DATADIR ID...
 
-Writes OUTDIR/rtl.dat (the rtl/ points only, for annotation) and
-OUTDIR/summary.txt, and prints the summary.
+Each ID is a test id (NAME.verilator) whose data DATADIR/ID.dat must exist,
+and with --since be newer than FILE, which the caller touches before the runs
+start, so data left by an earlier run is refused. The data are merged into
+OUTDIR/merged.dat, the rtl/ points written to OUTDIR/rtl.dat and annotated
+into OUTDIR/annotated, and the figures per file written to
+OUTDIR/summary.txt and printed. The last line printed holds the totals. The
+exit status is 0 only when every data file was there and fresh, the tools
+ran, every line of the merged file was understood, and lines and branches of
+rtl/ each reach the minimum.
 """
 
+import argparse
 import collections
+import os
 import re
+import subprocess
 import sys
 
 RTL_PREFIX = "rtl/"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+
+
+class CoverageError(Exception):
+    pass
 
 
 def parse_key(key):
@@ -48,40 +63,72 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
-def main():
-    merged, outdir = sys.argv[1], sys.argv[2]
-    tests_log = sys.argv[3] if len(sys.argv) > 3 else None
+def run_tool(command):
+    try:
+        done = subprocess.run(command, capture_output=True, text=True, check=False)
+    except OSError as error:
+        raise CoverageError(f"cannot run {command[0]}: {error}") from error
+    if done.returncode != 0:
+        raise CoverageError(
+            f"{' '.join(command[:2])} exited {done.returncode}: "
+            f"{(done.stderr or done.stdout).strip()[:300]}"
+        )
 
-    # points of every instance, merged per source point
+
+def check_data(data_dir, ids, since):
+    problems = []
+    files = []
+    start = os.path.getmtime(since) if since else None
+    for test_id in ids:
+        data = os.path.join(data_dir, f"{test_id}.dat")
+        if not os.path.isfile(data):
+            problems.append(f"{test_id}: no coverage data ({data} missing)")
+        elif start is not None and os.path.getmtime(data) < start:
+            problems.append(f"{test_id}: coverage data older than the run")
+        else:
+            files.append(data)
+    return files, problems
+
+
+def read_points(merged, rtl_data):
+    # every record of every instance, summed per source point
     counts = collections.defaultdict(int)
     point_fields = {}
-    with open(merged, encoding="utf-8") as source, open(
-        f"{outdir}/rtl.dat", "w", encoding="utf-8"
-    ) as rtl:
-        for text in source:
-            record = RECORD.match(text.rstrip("\n"))
+    with open(merged, encoding="utf-8") as source, open(rtl_data, "w", encoding="utf-8") as rtl:
+        for number, text in enumerate(source, 1):
+            text = text.rstrip("\n")
+            if text.startswith("#"):
+                rtl.write(text + "\n")
+                continue
+            if not text.strip():
+                continue
+            record = RECORD.match(text)
             if not record:
-                if text.startswith("#"):
-                    rtl.write(text)
-                continue
+                raise CoverageError(f"{merged}:{number}: line not understood")
             fields = parse_key(record.group(1))
-            if not fields.get("f", "").startswith(RTL_PREFIX):
+            for name in ("f", "l", "t"):
+                if name not in fields:
+                    raise CoverageError(f"{merged}:{number}: point without field {name}")
+            if not fields["f"].startswith(RTL_PREFIX):
                 continue
-            rtl.write(text)
+            rtl.write(text + "\n")
             point = (
                 fields["f"],
                 int(fields["l"]),
                 int(fields.get("n", 0)),
                 fields["t"],
-                fields["o"],
+                fields.get("o", ""),
             )
             counts[point] += int(record.group(2))
             point_fields[point] = fields
+    return counts, point_fields
 
+
+def summarize(counts, point_fields):
     files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     missed = collections.defaultdict(dict)
     for point, count in counts.items():
-        name, line, _, kind, comment = point
+        name, _, _, kind, comment = point
         if kind not in ("line", "branch"):
             continue
         files[name][kind][1] += 1
@@ -91,16 +138,7 @@ def main():
             for covered in span_lines(point_fields[point]):
                 missed[name].setdefault(covered, f"{kind} {comment}")
 
-    out = []
-    if tests_log:
-        with open(tests_log, encoding="utf-8") as log:
-            records = [text.rstrip() for text in log if re.match(r"^(PASS|FAIL) ", text)]
-        tests = [text for text in records if text.startswith("FAIL")]
-        out.append(f"tests: {len(records) - len(tests)} passed, {len(tests)} failed")
-        out.extend(f"  {text}" for text in tests)
-        out.append("")
-
-    out.append(f"{'file':34} {'lines':>15} {'branches':>15}")
+    out = [f"{'file':34} {'lines':>15} {'branches':>15}"]
     totals = {"line": [0, 0], "branch": [0, 0]}
     for name in sorted(files):
         cells = []
@@ -123,12 +161,79 @@ def main():
         for first, last in ranges(missed[name]):
             where = f"{first}" if first == last else f"{first}-{last}"
             out.append(f"  {name}:{where}  {missed[name][first]}")
+    return out, totals
 
-    text = "\n".join(out) + "\n"
-    with open(f"{outdir}/summary.txt", "w", encoding="utf-8") as summary:
-        summary.write(text)
-    sys.stdout.write(text)
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--min", type=float, default=90.0, help="percent of lines and of branches")
+    parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--since", help="file touched before the runs started")
+    parser.add_argument("outdir")
+    parser.add_argument("data_dir")
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    os.makedirs(args.outdir, exist_ok=True)
+    merged = os.path.join(args.outdir, "merged.dat")
+    rtl_data = os.path.join(args.outdir, "rtl.dat")
+    for stale in (merged, rtl_data, os.path.join(args.outdir, "summary.txt")):
+        if os.path.exists(stale):
+            os.remove(stale)
+
+    problems = []
+    try:
+        if not args.ids:
+            raise CoverageError("no Verilator test selected")
+        files, problems = check_data(args.data_dir, args.ids, args.since)
+        if not files:
+            raise CoverageError("no coverage data to merge")
+        run_tool([args.tool, "--write", merged] + files)
+        counts, point_fields = read_points(merged, rtl_data)
+        out, totals = summarize(counts, point_fields)
+        run_tool(
+            [
+                args.tool,
+                "--annotate",
+                os.path.join(args.outdir, "annotated"),
+                "--annotate-min",
+                "1",
+                "--write-info",
+                os.path.join(args.outdir, "rtl.info"),
+                rtl_data,
+            ]
+        )
+    except (CoverageError, OSError, ValueError) as error:
+        for problem in problems:
+            print(f"error: {problem}")
+        print(f"error: {error}")
+        print("coverage not measured")
+        return 1
+
+    out.append("")
+    out.append(f"merged {len(files)} of {len(args.ids)} runs")
+    out.extend(f"error: {problem}" for problem in problems)
+    with open(os.path.join(args.outdir, "summary.txt"), "w", encoding="utf-8") as summary:
+        summary.write("\n".join(out) + "\n")
+    print("\n".join(out))
+
+    figures = []
+    short = []
+    for kind, label in (("line", "lines"), ("branch", "branches")):
+        hit, total = totals[kind]
+        if not total:
+            short.append(f"no {label} of {RTL_PREFIX} measured")
+            figures.append(f"{label} -")
+            continue
+        value = 100.0 * hit / total
+        figures.append(f"{label} {value:.1f} % ({hit}/{total})")
+        if value < args.min:
+            short.append(f"{label} below {args.min:g} %")
+    if problems:
+        short.append(f"{len(problems)} runs without fresh data")
+    print(", ".join(figures) + (f"; {', '.join(short)}" if short else f", at least {args.min:g} %"))
+    return 1 if short else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

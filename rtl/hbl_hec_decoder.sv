@@ -48,6 +48,8 @@ module hbl_hec_decoder #(
 
   // constant tables
 
+  // run at elaboration only
+  /* verilator coverage_off */
   function automatic power_table_t power_table(int unsigned step);
     power_table_t table_value;
     gf64_t value;
@@ -93,6 +95,7 @@ module hbl_hec_decoder #(
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam power_table_t ALPHA_POW = power_table(1);
   localparam power_table_t ALPHA_POW3 = power_table(3);

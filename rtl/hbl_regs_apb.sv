@@ -212,10 +212,13 @@ module hbl_regs_apb #(
             cdc_state <= CDC_IDLE;
           end
         end
+        // only the unused fourth encoding reaches this arm
+        /* verilator coverage_off */
         default: begin
           cdc_state <= CDC_IDLE;
           cdc_req   <= 1'b0;
         end
+        /* verilator coverage_on */
       endcase
 
       if (timed_out) begin

@@ -80,10 +80,15 @@ module hbl_regs_line #(
 
   function automatic logic [PROFILE_COUNT_BITS-1:0] clip_count(
       logic [PROFILE_COUNT_BITS-1:0] count);
+    logic [PROFILE_COUNT_BITS-1:0] clipped;
     if (count == '0) begin
-      return PROFILE_COUNT_BITS'(1);
+      clipped = PROFILE_COUNT_BITS'(1);
+    end else if (count > MAX_COUNT) begin
+      clipped = MAX_COUNT;
+    end else begin
+      clipped = count;
     end
-    return (count > MAX_COUNT) ? MAX_COUNT : count;
+    return clipped;
   endfunction
 
   function automatic logic [NS_BITS-1:0] clip_ns(logic [NS_BITS-1:0] ns);
@@ -91,13 +96,15 @@ module hbl_regs_line #(
   endfunction
 
   function automatic data_t clip_step(data_t step);
+    data_t clipped;
     if ($signed(step) > $signed(MAX_STEP)) begin
-      return MAX_STEP;
+      clipped = MAX_STEP;
+    end else if ($signed(step) < -$signed(MAX_STEP)) begin
+      clipped = -MAX_STEP;
+    end else begin
+      clipped = step;
     end
-    if ($signed(step) < -$signed(MAX_STEP)) begin
-      return -MAX_STEP;
-    end
-    return step;
+    return clipped;
   endfunction
 
   // request synchronizer

@@ -79,7 +79,10 @@ module hbl_regs_profiles #(
               profiles[b][p].repeats <= wdata[hbl_pkg::REPEAT_BITS-1:0];
               field_t'(PROFILE_DELIMITER_HI >> 2): profiles[b][p].delimiter[63:32] <= wdata;
               field_t'(PROFILE_DELIMITER_LO >> 2): profiles[b][p].delimiter[31:0] <= wdata;
+              // profile_hit is low for fields 5 to 7
+              /* verilator coverage_off */
               default: ;
+              /* verilator coverage_on */
             endcase
           end
         end
@@ -104,7 +107,10 @@ module hbl_regs_profiles #(
         field_t'(PROFILE_REPEATS >> 2):      rdata[hbl_pkg::REPEAT_BITS-1:0] = entry.repeats;
         field_t'(PROFILE_DELIMITER_HI >> 2): rdata = entry.delimiter[63:32];
         field_t'(PROFILE_DELIMITER_LO >> 2): rdata = entry.delimiter[31:0];
+        // profile_hit is low for fields 5 to 7
+        /* verilator coverage_off */
         default:                             rdata = '0;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -46,6 +46,8 @@ module hbl_rs_correct #(
   typedef logic [SYMBOLS-1:0][T:0][7:0] lambda_lane_table_t;
   typedef logic [SYMBOLS-1:0][T-1:0][7:0] omega_lane_table_t;
 
+  // run at elaboration only
+  /* verilator coverage_off */
   function automatic lambda_table_t lambda_powers(int unsigned scale);
     lambda_table_t table_value;
     for (int k = 0; k <= T; k++) begin
@@ -77,6 +79,7 @@ module hbl_rs_correct #(
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam lambda_table_t LAMBDA_FIRST = lambda_powers(FIRST_EXPONENT);
   localparam lambda_table_t LAMBDA_STEP = lambda_powers(SYMBOLS);

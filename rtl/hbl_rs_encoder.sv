@@ -29,6 +29,8 @@ module hbl_rs_encoder #(
   typedef gf_t [PARITY-1:0] remainder_t;
   typedef remainder_t [SYMBOLS-1:0] fold_table_t;
 
+  // run at elaboration only
+  /* verilator coverage_off */
   // g(x) = (x - alpha^0) ... (x - alpha^15), monic, lower coefficients only
   function automatic remainder_t generator_low();
     gf_t [PARITY:0] product;
@@ -59,6 +61,7 @@ module hbl_rs_encoder #(
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam fold_table_t FOLD = fold_table();
 

@@ -22,6 +22,8 @@ module hbl_rs_syndrome #(
 
   typedef logic [SYNDROMES-1:0][SYMBOLS:0][7:0] weight_table_t;
 
+  // run at elaboration only
+  /* verilator coverage_off */
   // column j < SYMBOLS weighs symbol j by alpha^(i*(SYMBOLS-1-j)), column
   // SYMBOLS steps the running sum by alpha^(i*SYMBOLS)
   function automatic weight_table_t weight_table();
@@ -33,6 +35,7 @@ module hbl_rs_syndrome #(
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam weight_table_t WEIGHT = weight_table();
 

@@ -90,7 +90,13 @@ $(FILE_LIST): $(TOP_FILES) $(TOP_DIR)/top.mk
 	@mkdir -p $(OBJ_DIR)
 	@printf '%s\n' $(SV_SRCS) > $@
 
-$(BIN): $(FILE_LIST) $(SV_PATHS) $(CPP_SRCS) $(CPP_HDRS)
+# a change of the build options, such as coverage, rebuilds the harness too
+FLAGS_FILE := $(OBJ_DIR)/build_flags
+FLAGS_TEXT := $(VERILATE) $(VERILATE_FLAGS) $(CXX_FLAGS)
+$(shell mkdir -p $(OBJ_DIR); [ "$$(cat $(FLAGS_FILE) 2>/dev/null)" = '$(FLAGS_TEXT)' ] || \
+  echo '$(FLAGS_TEXT)' > $(FLAGS_FILE))
+
+$(BIN): $(FILE_LIST) $(FLAGS_FILE) $(SV_PATHS) $(CPP_SRCS) $(CPP_HDRS)
 	@if [ -z "$(VERILATE)" ]; then echo "no harness build command for SIM=$(SIM)"; exit 1; fi
 	# parallel runs of one build share its folder, so builds take turns
 	cd $(REPO) && flock $(OBJ_DIR)/.build.lock \

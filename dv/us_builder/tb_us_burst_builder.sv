@@ -1085,6 +1085,14 @@ module tb_us_burst_builder #(
     end
     run_until_drained(64'd2_000_000);
 
+    // a packet longer than the received-word count can hold
+    $display("packet past the word count");
+    s = random_spec(200);
+    s.packet_words = (1 << (hbl_pkg::GRANT_WORD_BITS + 1)) + $urandom_range(1, 300);
+    plan_burst(s);
+    plan_burst(random_spec(100));
+    run_until_drained(64'd2_000_000);
+
     // flush before and inside a burst, each followed by exact bursts
     $display("flush");
     for (int k = 0; k < 8; k++) begin
