@@ -246,3 +246,78 @@ integrated, and the text was changed for each case below.
        window overlapped the previous one after a lag write.
      - The check uses the lag recorded for the previous burst.
      - ``us_review_cases`` (lag lowered between two grants).
+
+Review of the upstream and time-of-day RTL
+------------------------------------------
+
+A designer who had not written them read the upstream units and the time of
+day against the specification, and top-level tests written from the
+specification alone probed their corners. The RTL rows were fixed; the
+last three rows were faults of the testbench and the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - CR-1
+     - high
+     - Signal lost 4 to 11 edges after a PSync, while the frame's PSBd was
+       still being decoded: the frame entered the table after the loss had
+       cleared it, a grant for it was ISSUED and ``tx_en`` rose with the line
+       in hunt.
+     - Only frame tags whose PSync was marked since the last loss are taken
+       into the table.
+     - ``us_loss_in_decode`` (4, 8 and 10 edges after the PSync).
+   * - CR-2
+     - medium
+     - A grant that passed its checks left ``grant_rsp`` free at its check
+       edge, an outcome took it, and the next edge (where the grant was LATE)
+       was its check edge by the port's definition, but the grant was issued.
+     - An outcome is held back at the check edge of a grant that passes, as
+       at a verdict.
+     - ``probe_us_queue_refill``, the grant scheduler testbench (fails on an
+       outcome at a check edge).
+   * - CR-3
+     - low
+     - The time of day carried two seconds when a step and the nanoseconds
+       were both near 10^9, which the step limit of 999,999,000 rules out.
+       The path lay on the worst timing path of the design.
+     - The path is removed, and an assertion holds the unit's step input to
+       the limit.
+     - ``tod_w32``, ``tod_w64``, ``probe_tod_steps``.
+   * - CR-4
+     - low
+     - Three assertions checked nothing: the outcome patience read stamps
+       that wrap at 16, the event kinds were exclusive by construction, and
+       the outcome order compared grant numbers that wrap after 64
+       rejections between two issues (found by the proof's simulator run).
+     - Wide stamps for the patience check, events tied to their responses,
+       and outcomes checked by issue number.
+     - Every upstream test, ``make formal``.
+   * - CR-5
+     - low
+     - ``grant_rsp`` is driven through a multiplexer from the builder's room,
+       not from a register.
+     - None. Registering it would move the ISSUED verdict one edge after the
+       burst handshake, a change of the specified timing. The path meets
+       timing with the port budget of the constraints.
+     - ``make synth``, ``make pnr`` (grant scheduler).
+   * - CR-6
+     - low
+     - The harness switched its expected profile bank only after reading
+       ``PROFILE_BANK`` back, so grants checked during that read were
+       expected on the old bank.
+     - The bank switches when the commit's access ends.
+     - ``probe_us_commit_edges``.
+   * - CR-7
+     - low
+     - The time-of-day model never compared a frame whose SFC was decoded
+       after an arm that started after its PSync, which the specification
+       allows, and took arm and disarm in one write as an arm.
+     - The model keeps both outcomes inside the window, and arm with disarm
+       leaves the capture disarmed.
+     - ``probe_tod_capture_now`` (arm sweep and nine loss distances).

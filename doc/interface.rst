@@ -773,7 +773,8 @@ Grants are checked one at a time in the order they were accepted. Grant k,
 accepted at edge a(k), is checked at edge c(k), the first edge not earlier
 than max(a(k) + 8, v(k-1) + 1) at which ``grant_rsp`` carries no outcome,
 where v(k-1) is the edge at which the previous grant's verdict was on
-``grant_rsp``. With u0 as above (computed from the table entry of its frame),
+``grant_rsp``. No outcome is given at c(k), also when the grant passes and
+gets no verdict there. With u0 as above (computed from the table entry of its frame),
 u1 from the profile in force at c(k), and I = u0 - ``lead`` - ``ISSUE_LEAD``,
 the checks are, in this order, and the first that holds gives the verdict:
 
