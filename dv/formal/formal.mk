@@ -1,12 +1,16 @@
-# proofs of the frame synchronizer, and the same properties in the simulator
+# proofs of the frame synchronizer and the grant scheduler, and the same
+# properties in the simulator
 
 SBY ?= sby
 FORMAL_OUT := $(OUT)/formal
 FORMAL_SYNC_TASKS := w32 w64 single_w32 single_w64 mode_w32
 FORMAL_SVA_RUNS := w64:BUILD=3 single_w32:BUILD=2,SINGLE_PSYNC=1
+FORMAL_GRANT_TASKS := order keys wait shadow time
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
-	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result)
+	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result) \
+	$(addprefix $(FORMAL_OUT)/grant_,$(addsuffix .result,$(FORMAL_GRANT_TASKS))) \
+	$(FORMAL_OUT)/grant_sva.result
 
 formal_comma := ,
 sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_SVA_RUNS)))))
@@ -25,3 +29,11 @@ $(FORMAL_OUT)/sync_%.result: FORCE
 $(FORMAL_OUT)/sva_%.result: FORCE
 	$(call record,formal sva $*,$(SIM_RUN) $(FORMAL_OUT)/sva_$* 1 tb_fv_frame_sync \
 	  -f dv/formal/files.f $(call sva_parameters,$*))
+
+$(FORMAL_OUT)/grant_%.result: FORCE
+	$(call record,formal grant $*,$(SBY) -f -d $(FORMAL_OUT)/grant_$* dv/formal/grant_sched.sby $* \
+	  && grep -q '^PASS' $(FORMAL_OUT)/grant_$*/status)
+
+$(FORMAL_OUT)/grant_sva.result: FORCE
+	$(call record,formal grant sva,$(SIM_RUN) $(FORMAL_OUT)/grant_sva 1 tb_fv_grant_sched \
+	  -f dv/formal/files_grant_sched.f)
