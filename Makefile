@@ -100,8 +100,9 @@ all: ci
 
 include dv/formal/formal.mk
 
-# the summary counts results only; a failed harness build fails its tests
-ci: $(HARNESSES) $(TEST_RESULTS) $(COVERAGE_CI_RESULT) $(OUT)/mutants.result $(LINT_RESULTS) \
+# The summary counts results only; a failed harness build fails its tests.
+# The coverage runs start early, as their own harness builds are long.
+ci: $(HARNESSES) $(COVERAGE_CI_RESULT) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) \
 	$(ELAB_RESULTS) $(FORMAL_RESULTS)
 	$(call summary,$(filter %.result,$^))
 

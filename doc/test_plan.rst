@@ -208,22 +208,24 @@ testbenches: ``us_sched_*``, ``us_builder_*``, ``rs_encoder_*``, ``tod_*``,
 ``ram`` and ``stats_*``. The scheduler and builder benches also run the
 parameter-range builds (4 grants with no delay and 2 profiles, 64 grants
 with four frames and 8 profiles). ``make formal`` proves the frame
-synchronizer's hysteresis by k-induction at both widths (``dv/formal/``),
-and the same properties run as assertions in the simulator. The grant
-queue's ordering and bounded issue are asserted in simulation but not yet
-proved.
+synchronizer's hysteresis by k-induction at both widths, and the grant
+scheduler's ordering, queue room and bounded issue in the smallest build
+(four grants), and the same properties run as assertions in the simulator
+(``dv/formal/README.rst``).
 
 Coverage
 --------
 
 Line and branch coverage of ``rtl/`` is measured by Verilator
-(``--coverage-line``) over the Verilator runs of the unit testbenches and
-the top-level tests. With ``COVERAGE=1``, ``make ci`` and ``make test``
-build those runs with coverage, and the record ``coverage.result`` merges
-their data and passes when lines and branches of ``rtl/`` each reach 90 %.
-A run without data, or with data older than the run, fails the record.
-``make coverage`` does the same alone, in its own folder, and leaves
-annotated sources there. The simulator measures no coverage.
+(``--coverage-line``). The option makes a run two to three times slower, so
+``make ci`` runs every unit testbench and the top-level tests named in
+``dv/tests_coverage.list`` a second time with it, in the folder
+``build/cov``, and the record ``coverage.result`` merges their data and
+passes when lines and branches of ``rtl/`` each reach 90 %. A run without
+data, or with data older than the run, fails the record. ``make test
+COVERAGE=1`` builds every Verilator run of the list with coverage instead,
+and ``make coverage`` does that in its own folder and leaves annotated
+sources there. The simulator measures no coverage.
 
 Lines that no test can reach are excluded in the RTL between
 ``verilator coverage_off`` and ``verilator coverage_on`` pragmas, under a
