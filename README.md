@@ -95,21 +95,32 @@ It runs `make lint` (Verilator and slang on each of the four builds and
 the two parameter-range configurations), `make test` (unit testbenches,
 top-level tests and model checks), `make elab` (synthesis read of each
 configuration, checking for latches, loops and undriven or multiply driven
-nets), `make formal` (the frame synchronizer's proofs) and `make mutants`,
-and ends with a line `N passed, N failed`. Verilator runs every test in
-`dv/tests.list`. The simulator runs every unit testbench and the top-level
-tests named in `dv/tests_sim.list`, one of each kind per width, because
-running the whole list in both would double the CI time for little more
-checking; `make test-all` runs the whole list in both. The proprietary
-tools, their versions and which one runs each step are described in
-`tools/README.rst`.
+nets), `make formal` (the proofs of the frame synchronizer and the grant
+scheduler, and the same properties in the simulator), the coverage record
+and `make mutants`, and ends with a line `N passed, N failed`. Verilator
+runs every test in `dv/tests.list`. The simulator runs every unit testbench
+and the top-level tests named in `dv/tests_sim.list`, one of each kind per
+width, because running the whole list in both would double the CI time for
+little more checking; `make test-all` runs the whole list in both. Line and
+branch coverage slows a Verilator run two to three times, so CI measures it
+over a second run of every unit testbench and the tests named in
+`dv/tests_coverage.list`; `make coverage` measures it over the whole list.
+A test that fails for a known reason is named in `dv/tests_known.list`,
+reported as KNOWN and listed under known issues below; the list is empty
+now.
+
+`make synth` synthesizes the four builds, and `make pnr` lays out the units
+of the XG-PON W = 32 build one by one (`make pnr-gate` runs the synthesized
+top from unknown state and through one harness test); neither is part of
+CI. The tools, their versions and which one runs each step are described
+in `tools/README.rst`.
 
 | Folder | Content |
 |---|---|
 | `rtl/` | the design, with the file list `rtl/hbl_onu_phy.f` |
-| `dv/` | unit testbenches, the C++ reference model and top-level harness, test inputs in `dv/tests/cases/` |
+| `dv/` | unit testbenches, the C++ reference model and top-level harness, formal proofs, mutants, gate-level benches, test inputs in `dv/tests/cases/` |
 | `doc/` | specification, design review and test plan |
-| `syn/` | build wrapper and constraints |
+| `syn/` | build wrapper, constraints, and the layout configuration and unit constraints in `syn/pnr/` |
 | `sw/` | register header |
 | `tools/` | tool-specific make include and scripts |
 
@@ -125,9 +136,10 @@ tools, their versions and which one runs each step are described in
 | signal loss at every word of a codeword, TLAST and truncated on the last complete codeword | passed, both builds | passed, both builds | `make test ONLY='ds_truncation%'` |
 | 10,000 random grants per build, first preamble bit and both `tx_en` edges on the bit the model predicts | exact for every burst: XG-PON 8,333 of 8,333, XGS-PON 8,819 of 8,819 | exact for every burst: XG-PON 8,396 of 8,396, XGS-PON 8,818 of 8,818 | `make test ONLY='us_random_%'` |
 | PSBd timestamp equal to the model to the bit, internal and bit-slip mode | passed, both builds, six captures a run | passed, both builds, six captures a run | `make test ONLY='tod_capture_%'` |
-| planted faults (the 45 live rows of `dv/mutants/mutants.tsv`) | 44 killed, 1 proved equivalent by `dv/mutants/equivalent/M32.eqy` | | `make mutants` |
+| planted faults (the 45 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs) | 43 killed, 2 proved equivalent by `dv/mutants/equivalent/M32.eqy` and `M49.eqy` | | `make mutants` |
 | frame synchronizer hysteresis, proved by k-induction at the full frame length | proved | proved | `make formal` |
-| RTL line and branch coverage over the 87 Verilator runs of the downstream path, both widths merged, measured before the upstream and time-of-day units joined | 95.9 % of lines, 99.2 % of branches | | `make coverage` |
+| grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build | proved (XG-PON) | | `make formal` |
+| RTL line and branch coverage over the unit testbenches and the 33 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of lines (835 of 837), 100 % of branches (780 of 780) | | `make ci` (record `build/cov/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
@@ -137,68 +149,100 @@ W = 64) and the grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 86,110 | 16,799 | 14,987 | 6 | +160 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 113,848 | 18,607 | 18,952 | 7 | +690 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 82,484 | 16,709 | 14,546 | 6 | +126 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 109,402 | 18,511 | 18,418 | 7 | +781 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 85,857 | 17,197 | 15,055 | 6 | +158 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 113,837 | 19,025 | 19,048 | 7 | +1,234 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,234 | 17,092 | 14,783 | 6 | +212 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 111,109 | 18,914 | 18,676 | 7 | +1,026 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,733 | 3,477 | 1,741 | 3,432 |
-| frame synchronizer | 584 | 3,311 | 354 | 3,499 |
-| PSBd decoder | 880 | 4,078 | 877 | 4,122 |
-| descrambler | 2,027 | 5,237 | 2,254 | 5,318 |
-| RS decoder control | 1,822 | 4,881 | 1,776 | 5,044 |
-| RS syndromes | 2,005 | 4,793 | 1,994 | 5,039 |
-| RS key equation | 1,162 | 2,754 | 1,016 | 2,520 |
-| RS correction | 1,673 | 5,151 | 1,697 | 5,192 |
-| delivery | 1,947 | 4,801 | 1,734 | 4,866 |
-| statistics | 1,148 | 4,352 | 1,146 | 4,355 |
-| grant scheduler | 151 | 2,590 | 328 | 2,639 |
-| frame-time table | 1,120 | 4,371 | 1,296 | 4,493 |
-| grant responses | 1,345 | 4,360 | 1,339 | 4,208 |
-| burst builder | 201 | 2,728 | 1,349 | 4,474 |
-| payload buffer | 921 | 3,472 | 784 | 3,255 |
-| burst generator | 318 | 3,680 | 553 | 3,841 |
-| transmit output | 228 | 2,828 | 710 | 3,780 |
-| RS(248,232) encoder | 1,349 | 4,604 | 1,426 | 4,242 |
-| time of day | 20 | 766 | 48 | 794 |
-| profile registers | 1,989 | 5,134 | 2,049 | 5,107 |
-| registers, line side | 2,037 | 5,245 | 1,847 | 5,192 |
-| registers, APB side | 6,043 | 6,067 | 6,055 | 6,067 |
+| aligner | 1,755 | 3,506 | 1,771 | 3,488 |
+| frame synchronizer | 459 | 3,458 | 503 | 3,541 |
+| PSBd decoder | 869 | 4,046 | 831 | 4,070 |
+| descrambler | 2,030 | 5,233 | 2,046 | 5,324 |
+| RS decoder control | 1,780 | 4,977 | 1,802 | 5,019 |
+| RS syndromes | 1,870 | 5,080 | 1,948 | 5,052 |
+| RS key equation | 1,392 | 2,691 | 870 | 2,934 |
+| RS correction | 1,912 | 5,141 | 1,781 | 5,149 |
+| delivery | 2,027 | 4,774 | 2,049 | 4,801 |
+| statistics | 1,177 | 4,352 | 1,144 | 4,354 |
+| grant scheduler | 510 | 2,214 | 459 | 2,117 |
+| frame-time table | 1,072 | 4,355 | 1,286 | 4,478 |
+| grant responses | 1,584 | 4,791 | 1,573 | 4,801 |
+| burst builder | 1,245 | 4,139 | 1,349 | 4,543 |
+| payload buffer | 743 | 3,452 | 692 | 3,383 |
+| burst generator | 1,185 | 3,669 | 1,224 | 3,930 |
+| transmit output | 765 | 3,584 | 1,094 | 4,362 |
+| RS(248,232) encoder | 1,358 | 4,646 | 1,337 | 4,205 |
+| time of day | 440 | 3,731 | 534 | 3,746 |
+| profile registers | 1,995 | 5,154 | 2,054 | 5,202 |
+| registers, line side | 1,957 | 5,259 | 1,765 | 5,240 |
+| registers, APB side | 6,130 | 6,088 | 6,160 | 6,139 |
 
-The worst path of the whole design now lies in the time-of-day unit at
-every build: the superframe compare at W = 32 and the last stage of the
-arrival time at W = 64. The synthesis log reports that the same netlists
-built for speed rather than area would have about 1,000 ps more at W = 32.
-Between 325 and 524 nets per build exceed the slew limit, the reset nets
-worst among them, which stay unbuffered until placement.
+At W = 32 the worst path of the whole design, by the layout estimate, runs
+inside the grant scheduler, from its check stage to the burst descriptor.
+The time of day, the scheduler and the builder were pipelined inside the
+latencies the specification leaves free, so that no unit has less than
+about 440 ps with an ideal clock at W = 32. The synthesis log reports that
+the same netlists built for speed rather than area would have about
+1,450 ps more at W = 32.
+
+The units of the XG-PON W = 32 build (311.04 MHz, 3,215 ps) are laid out
+one by one from one flow configuration (`syn/pnr/config.mk`) and one unit
+constraint file (`syn/pnr/unit.sdc`), with the port budgets of the top's
+constraints, because the whole design exceeds 80,000 cells. Every net is
+routed with no router violation, setup and hold are met at both corners,
+and each routed netlist is proved equal to its RTL (`make pnr`, slack in
+ps, measured at commit 445c0aa before the timing work above):
+
+| Unit | Cells | Macros | Area (µm²) | Slow setup | Slow hold | Fast setup | Fast hold |
+|---|---|---|---|---|---|---|---|
+| time of day | 5,447 | 0 | 818 | 217 | 41 | 1,334 | 13 |
+| grant scheduler | 13,365 | 4 | 3,032 | 949 | 39 | 1,290 | 12 |
+| burst builder | 28,912 | 1 | 4,503 | 768 | 32 | 1,394 | 8 |
+| frame synchronizer | 1,620 | 0 | 216 | 987 | 42 | 1,554 | 8 |
+| aligner | 6,410 | 0 | 932 | 2,047 | 38 | 2,216 | 7 |
+| PSBd decoder | 3,798 | 0 | 564 | 1,541 | 36 | 2,178 | 5 |
+| registers | 12,255 | 0 | 1,569 | 1,978 | 45 | 2,159 | 10 |
+| RS decoder | 25,339 | 1 | 3,663 | 2,067 | 39 | 2,208 | 7 |
+
+The same eight units, laid out again from the working tree with the
+timing work in progress, all passed as well (time of day 6,542 cells,
++328 ps slow setup). `make pnr-gate` ran the whole XG-PON W = 32 netlist
+from unknown state with every control output known after reset, and
+through the harness test `irq`.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
-ONLY='name.%'` runs a subset. `.ci/run` on a clean clone with an empty
-HOME, at commit 5ad19c8 (later commits change only this README), ended with
-343 passed and 0 failed in 22 minutes on eight cores, two of which were
-busy with another run, with 7,452 job-seconds of tests and 1,104 of mutant
-runs. `make synth` and `make mutants` can also be run on
-their own.
+ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
+and `make coverage` can also be run on their own. CI_TIMES
 
 ## Known issues
 
-- Line and branch coverage was last measured before the upstream and
-  time-of-day units joined (figure above), and `make coverage` is not part of
-  CI: a coverage build repeats every Verilator run. The exclusions that the
-  last measurement found needed (elaboration-only table functions, the
-  unreachable default of the clock-crossing state machine) are not yet
-  written.
-- `make formal` proves the frame synchronizer only. The grant queue's
-  ordering and bounded issue are checked by assertions in simulation, and the
-  scheduler's one-expression forms of them are not yet run in a proof.
-- No layout has been run (`make pnr` does not exist yet), so the timing
-  figures above are synthesis estimates, hold time is not checked, and the
-  slew violations on the reset nets wait for buffering at placement.
+- Coverage in CI is measured over the unit testbenches and the 33 tests of
+  `dv/tests_coverage.list`, not over every Verilator run, because the option
+  makes a run two to three times slower. `make coverage` measures the whole
+  list; it has not been run to the end on the current design. The
+  exclusions (elaboration-only table functions and unreachable default
+  arms) are listed with their reasons in `doc/test_plan.rst`.
+- The grant scheduler is proved in the four-grant build only. The shipped
+  builds hold 160 to 320 grants in register-file macros, which are beyond a
+  proof within the 300 s limit of a task, and are checked by the same
+  properties as assertions in simulation.
+- Layout is run unit by unit on the XG-PON W = 32 build only, with port
+  budgets taken from the top's constraints rather than from the
+  neighbouring units, and the table above predates the timing work; the
+  run on the working tree during that work passed too, but the final RTL
+  has not been laid out. No GDS merge or sign-off DRC is run. The fast-corner
+  hold margin is thin (5 ps in the PSBd decoder). The equivalence check of
+  the routed units allows any power-up state and leaves the register
+  block's clock crossings unchecked.
+- `grant_rsp` is driven through a multiplexer from the burst builder's
+  room rather than from a register, because the ISSUED verdict is given at
+  the burst handshake. It meets timing within the port budget of the
+  constraints.
 - The simulator runs the tests in four states from unknown values; the
   random initial state comes from the Verilator runs only.
 - The frame arrival in compatibility mode uses the slip count modulo W, as a
@@ -212,8 +256,7 @@ their own.
   the stop.
 - The mutant table's first 30 rows were written to the table before any
   mutant ran, but the first runs of each of those batches started before the
-  table was committed. The 15 rows drawn for the upstream and time-of-day
-  units were committed before they ran.
+  table was committed. The later rows were committed before they ran.
 - When the line domain enters reset, the APB side ends an access at once
   from an asynchronously asserted flag that drives `pready` and `pslverr`,
   and the APB-side clock-stop force gates `tx_en` with no line clock edge.
@@ -223,13 +266,3 @@ their own.
   domain has been seen running for nine line cycles. With a line clock
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
-- CI time with two jobs is not measured to the end. A two-job run of commit
-  fb63b57, pinned to two cores, had 232 of about 330 test results after 70
-  minutes, before the mutants started, and was stopped there. The cuts that
-  followed (shorter simulator runs of the long tests, two simulator
-  harnesses instead of four, a compile cache for the mutant builds) remove
-  about a fifth of the job time. From the pace of that run, a two-job run
-  of 5ad19c8 is estimated at 90 to 100 minutes, above the 75-minute aim
-  and close to the 120-minute limit of the CI. The long downstream targets
-  (lock from every offset, 200 frames of decoys), the simulator subset and
-  the mutant builds are most of it.
