@@ -168,6 +168,29 @@ accepted grant gets one verdict and at most one outcome, in order.
    * - the review cases: backward SFC jump, lag lowered between grants, an
        idle period past the time-base half range (UR-4, UR-6, UR-8)
      - ``us_review_*``
+   * - loss of signal while the last frame's PSBd is being decoded (CR-1)
+     - ``us_loss_in_decode_*``
+   * - loss on the first and last word of a burst and one edge either side,
+       at X and at X + 48
+     - ``probe_us_loss_edges*``
+   * - ``EQ_DELAY`` accesses ending just before and starting just after the
+       PSBd edge
+     - ``probe_us_eqd_edges*``
+   * - a full queue flushed and refilled at once, a check edge next to an
+       outcome (CR-2)
+     - ``probe_us_queue_refill*``
+   * - SFC low-byte aliasing against the frame table
+     - ``probe_us_sfc_alias*``
+   * - a whole frame of bursts at the smallest spacing, every profile, FEC
+       on and off
+     - ``probe_us_min_spacing*``
+   * - packets one word short and long with partial TKEEP and an empty last
+       beat
+     - ``probe_us_tlast_edges*``
+   * - profile commits around the check edge (CR-6)
+     - ``probe_us_commit_edges*``
+   * - bursts across the wrap of the 2^26 time base
+     - ``probe_us_wrap*``
 
 Time-of-day cover points
 ------------------------
@@ -191,6 +214,12 @@ Time-of-day cover points
    * - line reset and APB reset with a capture armed, an access in the
        first cycle after each
      - ``tod_resets``, ``tod_resets_w32``
+   * - steps of -1, +1, the clamp value and beyond, each landing on the
+       edge that crosses a second, and the seconds 0 and 2^48 - 1
+     - ``probe_tod_steps*``
+   * - an arm swept around the PSync of the frame it programs, and loss of
+       signal at nine distances after that PSync (CR-7)
+     - ``probe_tod_capture_now*``
 
 A command of ``TOD_CTRL`` takes effect at one edge inside its APB access,
 which the testbench cannot see. The model keeps every admissible edge as a
