@@ -139,7 +139,7 @@ in `tools/README.rst`.
 | planted faults (the 45 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs) | 43 killed, 2 proved equivalent by `dv/mutants/equivalent/M32.eqy` and `M49.eqy` | | `make mutants` |
 | frame synchronizer hysteresis, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build | proved (XG-PON) | | `make formal` |
-| RTL line and branch coverage over the unit testbenches and the 33 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of lines (835 of 837), 100 % of branches (780 of 780) | | `make ci` (record `build/cov/coverage.result`) |
+| RTL line and branch coverage over the unit testbenches and the 33 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of line points (835 of 837), 100 % of branch points (780 of 780) | | `make ci` (record `build/cov/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
@@ -217,7 +217,15 @@ through the harness test `irq`.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
-and `make coverage` can also be run on their own. CI_TIMES
+and `make coverage` can also be run on their own.
+
+`.ci/run` on a clean clone with an empty HOME, at commit 24ebea4 (later
+commits change only documents), ended with 332 passed and 0 failed in
+26 minutes on six cores. A two-job run (`JOBS=2`, pinned to two cores) of
+commit 436c55d took 53 minutes and ended with 325 passed and 1 failed, the
+mutant M49, which has since been proved equivalent; the proofs added after
+that commit take about five minutes of one core. Six cores ran that commit
+in 24 minutes.
 
 ## Known issues
 
