@@ -7,6 +7,7 @@
 
 #include "harness.h"
 #include "tod_model.h"
+#include "tod_regs.h"
 
 using namespace tod_model;
 
@@ -16,30 +17,9 @@ constexpr uint32_t kRegSyncCtrl = 0x100;
 constexpr uint32_t kRegSyncStatus = 0x108;
 constexpr uint32_t kRegIrqStatus = 0x120;
 constexpr uint32_t kRegIrqEnable = 0x124;
-constexpr uint32_t kRegTodCtrl = 0x300;
-constexpr uint32_t kRegTodSecLo = 0x304;
-constexpr uint32_t kRegTodSecHi = 0x308;
-constexpr uint32_t kRegTodNs = 0x30C;
-constexpr uint32_t kRegTodIncrLo = 0x310;
-constexpr uint32_t kRegTodIncrHi = 0x314;
-constexpr uint32_t kRegTodSetSecLo = 0x318;
-constexpr uint32_t kRegTodSetSecHi = 0x31C;
-constexpr uint32_t kRegTodSetNs = 0x320;
-constexpr uint32_t kRegTodStep = 0x324;
-constexpr uint32_t kRegTodCapSfcLo = 0x328;
-constexpr uint32_t kRegTodCapSfcHi = 0x32C;
-constexpr uint32_t kRegTodCapStatus = 0x330;
-constexpr uint32_t kRegTodCapSecLo = 0x334;
-constexpr uint32_t kRegTodCapSecHi = 0x338;
-constexpr uint32_t kRegTodCapNs = 0x33C;
-constexpr uint32_t kRegTodCapFrac = 0x340;
 
 constexpr uint32_t kSyncCtrlReset = 0x00003120;
-constexpr uint32_t kEvTodCapture = 1u << 18;
 constexpr uint32_t kEvAll = 0x7FFFF;
-constexpr uint32_t kCapArmed = 1u << 0;
-constexpr uint32_t kCapDone = 1u << 1;
-constexpr uint32_t kCapMissed = 1u << 2;
 
 constexpr uint64_t kFrameBits = 155520ull * 8;
 constexpr unsigned kLossCount = 3;

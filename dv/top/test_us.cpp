@@ -11,21 +11,6 @@ using namespace us;
 
 namespace {
 
-UsProfile random_profile(Harness& h, unsigned max_repeats) {
-  UsProfile profile;
-  profile.preamble = h.random();
-  profile.repeats = unsigned(h.random_below(max_repeats + 1));
-  if (max_repeats > 6 && h.random_below(4) == 0) profile.repeats = 255;
-  profile.delimiter = h.random();
-  return profile;
-}
-
-std::vector<UsProfile> random_profiles(Harness& h, unsigned count, unsigned max_repeats) {
-  std::vector<UsProfile> profiles;
-  for (unsigned p = 0; p < count; ++p) profiles.push_back(random_profile(h, max_repeats));
-  return profiles;
-}
-
 // line, registers and lock; timing registers written before the lock apply
 // to every frame in sync
 void bring_up(UsEnv& env, bool compat, unsigned phase, unsigned max_repeats) {

@@ -38,20 +38,6 @@ uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
   return ones << shift;
 }
 
-UsProfile random_profile(Harness& h, unsigned max_repeats) {
-  UsProfile profile;
-  profile.preamble = h.random();
-  profile.repeats = unsigned(h.random_below(max_repeats + 1));
-  profile.delimiter = h.random();
-  return profile;
-}
-
-std::vector<UsProfile> random_profiles(Harness& h, unsigned count, unsigned max_repeats) {
-  std::vector<UsProfile> profiles;
-  for (unsigned p = 0; p < count; ++p) profiles.push_back(random_profile(h, max_repeats));
-  return profiles;
-}
-
 PacketPlan whole_packet(const UsGrant& grant) {
   PacketPlan plan;
   plan.words = grant.length;

@@ -10,28 +10,12 @@
 
 #include "harness.h"
 #include "tod_model.h"
+#include "tod_regs.h"
 #include "us_env.h"
 
 using namespace us;
 
 namespace {
-
-constexpr uint32_t kRegTodCtrl = 0x300;
-constexpr uint32_t kRegTodSetSecLo = 0x318;
-constexpr uint32_t kRegTodSetSecHi = 0x31C;
-constexpr uint32_t kRegTodSetNs = 0x320;
-constexpr uint32_t kRegTodStep = 0x324;
-constexpr uint32_t kRegTodCapSfcLo = 0x328;
-constexpr uint32_t kRegTodCapSfcHi = 0x32C;
-constexpr uint32_t kRegTodCapStatus = 0x330;
-constexpr uint32_t kRegTodCapSecLo = 0x334;
-constexpr uint32_t kRegTodCapSecHi = 0x338;
-constexpr uint32_t kRegTodCapNs = 0x33C;
-constexpr uint32_t kRegTodCapFrac = 0x340;
-constexpr uint32_t kEventTodCapture = 1u << 18;
-constexpr uint32_t kCaptureArmed = 1u << 0;
-constexpr uint32_t kCaptureDone = 1u << 1;
-constexpr uint32_t kCaptureMissed = 1u << 2;
 
 std::string num(uint64_t value) { return std::to_string(value); }
 
@@ -47,16 +31,6 @@ struct Setup {
   uint32_t eq_delay = 1000;
   unsigned max_repeats = 3;
 };
-
-std::vector<UsProfile> random_profiles(Harness& h, unsigned count, unsigned max_repeats) {
-  std::vector<UsProfile> profiles(count);
-  for (UsProfile& profile : profiles) {
-    profile.preamble = h.random();
-    profile.repeats = unsigned(h.random_below(max_repeats + 1));
-    profile.delimiter = h.random();
-  }
-  return profiles;
-}
 
 // registers first, so the timing registers hold for every frame of the line
 void bring_up(UsEnv& env, const Setup& setup, const std::vector<UsProfile>* profiles = nullptr) {
@@ -985,10 +959,10 @@ HBL_TEST(probe_tod_capture_now) {
     captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
     captured.ns = watch.read(kRegTodCapNs);
     const uint32_t frac = watch.read(kRegTodCapFrac);
-    const bool raised = (watch.read(kRegIrqStatus) & kEventTodCapture) != 0;
+    const bool raised = (watch.read(kRegIrqStatus) & kEvTodCapture) != 0;
     const size_t agree = watch.model.filter([&](const tod_model::Account& a) {
-      return a.capture.armed == bool(status & kCaptureArmed) && a.capture.done == bool(status & kCaptureDone) &&
-             a.capture.missed == bool(status & kCaptureMissed) && a.capture.raised == raised;
+      return a.capture.armed == bool(status & kCapArmed) && a.capture.done == bool(status & kCapDone) &&
+             a.capture.missed == bool(status & kCapMissed) && a.capture.raised == raised;
     });
     if (agree == 0) {
       watch.fail("arm from edge " + num(edges.first) + " to " + num(edges.second) + ", P " + num(psync) +
@@ -996,7 +970,7 @@ HBL_TEST(probe_tod_capture_now) {
                  "; model: " + watch.model.describe());
     }
     bool time_exact = false;
-    if (status & kCaptureDone) {
+    if (status & kCapDone) {
       ++compared;
       time_exact = watch.model.filter([&](const tod_model::Account& a) {
         return a.capture.captured.sec == captured.sec && a.capture.captured.ns == captured.ns &&
@@ -1011,21 +985,21 @@ HBL_TEST(probe_tod_capture_now) {
     } else {
       ++not_compared;
     }
-    if ((status & kCaptureDone) == 0 && edges.second <= psync) {
+    if ((status & kCapDone) == 0 && edges.second <= psync) {
       watch.fail("arm completed at edge " + num(edges.second) + ", before P " + num(psync) +
                  ", but the frame was not compared");
     }
-    if ((status & kCaptureDone) && edges.first >= psync + tod_model::kDecodeEdges) {
+    if ((status & kCapDone) && edges.first >= psync + tod_model::kDecodeEdges) {
       watch.fail("arm started at edge " + num(edges.first) + ", " + num(edges.first - psync) +
                  " edges after P, but the frame was compared");
     }
     std::printf("probe_tod_capture_now: arm from edge P%+" PRId64 " to P%+" PRId64 ": status %s%s\n",
                 int64_t(edges.first) - int64_t(psync), int64_t(edges.second) - int64_t(psync), hex(status).c_str(),
-                (status & kCaptureDone) ? (time_exact ? ", time exact" : ", time not the model's") : "");
+                (status & kCapDone) ? (time_exact ? ", time exact" : ", time not the model's") : "");
     // disarmed and cleared whatever the outcome, so the model and the block
     // start the next frame alike
     watch.command(tod_model::kDisarm, "disarm");
-    if (raised) watch.write(kRegIrqStatus, kEventTodCapture);
+    if (raised) watch.write(kRegIrqStatus, kEvTodCapture);
     watch.model.clear_raised();
   }
   std::printf("probe_tod_capture_now: %u compared, %u not compared, %u with the model's time\n", compared,
@@ -1055,7 +1029,7 @@ HBL_TEST(probe_tod_capture_now) {
     captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
     captured.ns = watch.read(kRegTodCapNs);
     const uint32_t frac = watch.read(kRegTodCapFrac);
-    const bool raised = (watch.read(kRegIrqStatus) & kEventTodCapture) != 0;
+    const bool raised = (watch.read(kRegIrqStatus) & kEvTodCapture) != 0;
     const std::string where = "loss of sync at edge " + num(lost_at) + ", P " + num(psync);
     if (lost_at <= psync) {
       watch.fail("stimulus: " + where + ", not after P");
@@ -1063,15 +1037,15 @@ HBL_TEST(probe_tod_capture_now) {
     }
     const uint64_t distance = lost_at - psync;
     const size_t agree = watch.model.filter([&](const tod_model::Account& a) {
-      return a.capture.armed == bool(status & kCaptureArmed) && a.capture.done == bool(status & kCaptureDone) &&
-             a.capture.missed == bool(status & kCaptureMissed) && a.capture.raised == raised;
+      return a.capture.armed == bool(status & kCapArmed) && a.capture.done == bool(status & kCapDone) &&
+             a.capture.missed == bool(status & kCapMissed) && a.capture.raised == raised;
     });
     if (agree == 0) {
       watch.fail(where + ": TOD_CAP_STATUS " + hex(status) + " TOD_CAPTURE " + num(raised) +
                  "; model: " + watch.model.describe());
     }
-    const bool done = (status & kCaptureDone) != 0, missed = (status & kCaptureMissed) != 0;
-    if (done == missed || (status & kCaptureArmed) || !raised) {
+    const bool done = (status & kCapDone) != 0, missed = (status & kCapMissed) != 0;
+    if (done == missed || (status & kCapArmed) || !raised) {
       watch.fail(where + ": TOD_CAP_STATUS " + hex(status) + " TOD_CAPTURE " + num(raised) +
                  ", expected done or missed, raised");
     }
@@ -1094,7 +1068,7 @@ HBL_TEST(probe_tod_capture_now) {
     std::printf("probe_tod_capture_now: loss of sync at edge P+%" PRIu64 ": status %s%s\n", distance,
                 hex(status).c_str(), done ? (time_exact ? ", time exact" : ", time not the model's") : "");
 
-    if (raised) watch.write(kRegIrqStatus, kEventTodCapture);
+    if (raised) watch.write(kRegIrqStatus, kEvTodCapture);
     if (!env.lock()) h.fatal("tod: no sync after the loss of signal");
     watch.model.clear_raised();
   }

@@ -1073,4 +1073,21 @@ void UsEnv::report(const std::string& name) const {
       s.words_checked);
 }
 
+// profiles
+
+UsProfile random_profile(Harness& h, unsigned max_repeats) {
+  UsProfile profile;
+  profile.preamble = h.random();
+  profile.repeats = unsigned(h.random_below(max_repeats + 1));
+  if (max_repeats > 6 && h.random_below(4) == 0) profile.repeats = 255;
+  profile.delimiter = h.random();
+  return profile;
+}
+
+std::vector<UsProfile> random_profiles(Harness& h, unsigned count, unsigned max_repeats) {
+  std::vector<UsProfile> profiles;
+  for (unsigned p = 0; p < count; ++p) profiles.push_back(random_profile(h, max_repeats));
+  return profiles;
+}
+
 }  // namespace us

@@ -344,6 +344,12 @@ class UsEnv {
   bool active_ = true;
 };
 
+// A random burst profile: preamble, delimiter and up to max_repeats
+// preamble repeats, and above six repeats the largest count a quarter of the
+// time.
+UsProfile random_profile(Harness& h, unsigned max_repeats);
+std::vector<UsProfile> random_profiles(Harness& h, unsigned count, unsigned max_repeats);
+
 }  // namespace us
 
 #endif
