@@ -90,13 +90,7 @@ PNR_RESULTS := $(foreach u,$(PNR_UNITS),$(PNR_OUT)/$(u).result)
 .NOTPARALLEL: pnr
 
 pnr: $(PNR_RESULTS)
-	@pass=0; fail=0; \
-	for result in $^; do \
-	  cat $$result; \
-	  if grep -q '^PASS' $$result; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	$(call summary,$^)
 
 # one record a unit. Every step runs, and a step that can't run fails the unit.
 $(PNR_OUT)/%.result: FORCE

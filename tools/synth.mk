@@ -67,13 +67,7 @@ SYNTH_RESULTS := $(foreach b,$(SYNTH_BUILDS),$(SYNTH_OUT)/$(b).result)
 .NOTPARALLEL: synth
 
 synth: $(SYNTH_RESULTS)
-	@pass=0; fail=0; \
-	for result in $^; do \
-	  cat $$result; \
-	  if grep -q '^PASS' $$result; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	$(call summary,$^)
 
 # one record a build: the verdict, the figures and the worst path of each unit;
 # a constraint that does not apply fails the build, since its paths go untimed
