@@ -219,9 +219,8 @@ Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
 and `make coverage` can also be run on their own.
 
-`.ci/run` on a clean clone with an empty HOME, at commit 24ebea4 (later
-commits change only documents), ended with 332 passed and 0 failed in
-26 minutes on six cores. A two-job run (`JOBS=2`, pinned to two cores) of
+`.ci/run` on a clean clone with an empty HOME, at commit e41ee3b, ended
+with 332 passed and 0 failed in 21 minutes on eight cores. A two-job run (`JOBS=2`, pinned to two cores) of
 commit 436c55d took 53 minutes and ended with 325 passed and 1 failed, the
 mutant M49, which has since been proved equivalent; the proofs added after
 that commit take about five minutes of one core. Six cores ran that commit
