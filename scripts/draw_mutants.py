@@ -2,11 +2,14 @@
 """Draw one-line RTL faults for the mutant check and append them to the table.
 
 usage: scripts/draw_mutants.py UNIT.. [--seed N]
+       scripts/draw_mutants.py --batch N [--exclude FILE].. [--add FILE=UNIT:TEST,..].. [--seed N]
        scripts/draw_mutants.py --remove ID "no build"|"line gone"
 
 A draw tops a unit up to its share, so once the share is drawn it adds rows
-only in place of removed ones. Existing rows are never rewritten, except that
---remove marks one as removed.
+only in place of removed ones. A batch adds N rows across the files of every
+unit, each row going to the file with the fewest live rows, so files without
+rows are drawn first. Existing rows are never rewritten, except that --remove
+marks one as removed.
 """
 
 import argparse
@@ -501,6 +504,94 @@ def draw(unit, seed, table):
     return rows
 
 
+def batch_files(units, excluded, added):
+    """Every file of the units with its unit, tests, blocks and control words."""
+    files = {}
+    for unit, spec in units.items():
+        for path, tests in spec["files"].items():
+            files[path] = (unit, tests)
+    for entry in added:
+        path, _, target = entry.partition("=")
+        unit, _, tests = target.partition(":")
+        if not unit or not tests:
+            sys.exit(f"--add {entry}: expected FILE=UNIT:TEST,..")
+        files[path] = (unit, tests.split(","))
+    for path in excluded:
+        if path not in files:
+            sys.exit(f"--exclude {path}: not a file of any unit")
+        del files[path]
+    return files
+
+
+def draw_batch(size, seed, table, excluded, added):
+    units = load_units()
+    existing = read_table(table)
+    taken = {(row["file"], row["old"]) for row in existing}
+    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    files = batch_files(units, excluded, added)
+
+    # untaken lines of each file, per class, in shuf order
+    lines = {}
+    for path, (unit, tests) in files.items():
+        if not os.path.exists(path):
+            sys.exit(f"{path}: missing, it cannot be drawn")
+        spec = units.get(unit, {"blocks": {}})
+        pool = [entry for entry in
+                candidates(path, tests, spec["blocks"], set(spec.get("control_words", [])))
+                if (entry["file"], entry["old"]) not in taken]
+        lines[path] = {klass: shuffle([entry for entry in pool if entry["class"] == klass],
+                                      seed, f"batch/{path}/{klass}")
+                       for klass in ("control", "data")}
+
+    # Each row goes to the file with the fewest live and new rows that still
+    # has a line left, ties broken in shuf order, and takes the class that
+    # keeps the batch closest to half control.
+    live = {path: sum(row["file"] == path and row["status"] == "drawn" for row in existing)
+            for path in files}
+    order = shuffle(sorted(files), seed, "batch/files")
+    quota = {path: {"control": 0, "data": 0} for path in files}
+    chosen = {"control": 0, "data": 0}
+    for _ in range(size):
+        def left(path, klass):
+            return len(lines[path][klass]) - quota[path][klass]
+
+        open_files = [path for path in order if left(path, "control") + left(path, "data") > 0]
+        if not open_files:
+            sys.exit(f"batch: only {sum(chosen.values())} lines left for {size} mutants")
+        path = min(open_files, key=lambda p: live[p] + sum(quota[p].values()))
+        want = "control" if chosen["control"] <= chosen["data"] else "data"
+        if quota[path][want] > quota[path]["data" if want == "control" else "control"]:
+            want = "data" if want == "control" else "control"
+        if left(path, want) == 0:
+            want = "data" if want == "control" else "control"
+        quota[path][want] += 1
+        chosen[want] += 1
+
+    rows = []
+    for path in sorted(files, key=lambda p: (files[p][0], p)):
+        unit = files[path][0]
+        for klass in ("control", "data"):
+            for entry in lines[path][klass][:quota[path][klass]]:
+                key = f"{entry['file']}:{entry['line']}:{entry['old']}"
+                operator, new = shuffle(entry["options"], seed, f"operator/{key}")[0]
+                test = shuffle(entry["tests"], seed, f"test/{key}")[0]
+                rows.append({
+                    "id": f"M{next_id:02d}",
+                    "unit": unit,
+                    "file": entry["file"],
+                    "line": entry["line"],
+                    "class": klass,
+                    "operator": operator,
+                    "old": entry["old"],
+                    "new": new.strip(),
+                    "test": test,
+                    "status": "drawn",
+                })
+                next_id += 1
+    append_rows(table, rows)
+    return rows
+
+
 def remove(identifier, reason, table):
     with open(table) as handle:
         lines = handle.read().split("\n")
@@ -525,6 +616,9 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--remove", nargs=2, metavar=("ID", "REASON"))
+    parser.add_argument("--batch", type=int, metavar="N")
+    parser.add_argument("--exclude", action="append", default=[], metavar="FILE")
+    parser.add_argument("--add", action="append", default=[], metavar="FILE=UNIT:TEST,..")
     arguments = parser.parse_args()
 
     if arguments.remove:
@@ -532,8 +626,10 @@ def main():
             sys.exit("a row is removed only because it does not build or its line is gone")
         remove(arguments.remove[0], arguments.remove[1], arguments.table)
         return
-    if not arguments.units:
-        parser.error("name at least one unit")
+    if arguments.batch is None and not arguments.units:
+        parser.error("name at least one unit, or give --batch")
+    if arguments.batch is not None and arguments.units:
+        parser.error("a batch draws across all units, so name none")
     for unit in arguments.units:
         if unit not in load_units():
             parser.error(f"unknown unit {unit}, expected one of {', '.join(load_units())}")
@@ -541,11 +637,16 @@ def main():
     if os.path.exists(TEST_LIST):
         with open(TEST_LIST) as handle:
             listed = {line.split()[0] for line in handle if line.strip() and line[0] != "#"}
-    for unit in arguments.units:
-        for row in draw(unit, arguments.seed, arguments.table):
-            print("\t".join(str(row[column]) for column in COLUMNS))
-            if row["test"] not in listed:
-                print(f"{row['id']}: test {row['test']} is not in {TEST_LIST}", file=sys.stderr)
+    if arguments.batch is not None:
+        drawn = draw_batch(arguments.batch, arguments.seed, arguments.table, arguments.exclude,
+                           arguments.add)
+    else:
+        drawn = [row for unit in arguments.units
+                 for row in draw(unit, arguments.seed, arguments.table)]
+    for row in drawn:
+        print("\t".join(str(row[column]) for column in COLUMNS))
+        if row["test"] not in listed:
+            print(f"{row['id']}: test {row['test']} is not in {TEST_LIST}", file=sys.stderr)
 
 
 if __name__ == "__main__":
