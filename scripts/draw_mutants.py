@@ -2,7 +2,8 @@
 """Draw one-line RTL faults for the mutant check and append them to the table.
 
 usage: scripts/draw_mutants.py UNIT.. [--seed N]
-       scripts/draw_mutants.py --batch N [--exclude FILE].. [--add FILE=UNIT:TEST,..].. [--seed N]
+       scripts/draw_mutants.py --batch N [--exclude FILE].. [--add FILE=UNIT:TEST,..]..
+                               [--class control|data] [--seed N]
        scripts/draw_mutants.py --remove ID "no build"|"line gone"
 
 A draw tops a unit up to its share, so once the share is drawn it adds rows
@@ -523,7 +524,7 @@ def batch_files(units, excluded, added):
     return files
 
 
-def draw_batch(size, seed, table, excluded, added):
+def draw_batch(size, seed, table, excluded, added, only_class=None):
     units = load_units()
     existing = read_table(table)
     taken = {(row["file"], row["old"]) for row in existing}
@@ -564,6 +565,12 @@ def draw_batch(size, seed, table, excluded, added):
             want = "data" if want == "control" else "control"
         if left(path, want) == 0:
             want = "data" if want == "control" else "control"
+        if only_class:
+            open_files = [p for p in open_files if left(p, only_class) > 0]
+            if not open_files:
+                sys.exit(f"batch: no {only_class} lines left")
+            path = min(open_files, key=lambda p: live[p] + sum(quota[p].values()))
+            want = only_class
         quota[path][want] += 1
         chosen[want] += 1
 
@@ -619,6 +626,8 @@ def main():
     parser.add_argument("--batch", type=int, metavar="N")
     parser.add_argument("--exclude", action="append", default=[], metavar="FILE")
     parser.add_argument("--add", action="append", default=[], metavar="FILE=UNIT:TEST,..")
+    parser.add_argument("--class", dest="only_class", choices=("control", "data"),
+                        help="draw the batch in one class, as when replacing a removed row")
     arguments = parser.parse_args()
 
     if arguments.remove:
@@ -639,7 +648,7 @@ def main():
             listed = {line.split()[0] for line in handle if line.strip() and line[0] != "#"}
     if arguments.batch is not None:
         drawn = draw_batch(arguments.batch, arguments.seed, arguments.table, arguments.exclude,
-                           arguments.add)
+                           arguments.add, arguments.only_class)
     else:
         drawn = [row for unit in arguments.units
                  for row in draw(unit, arguments.seed, arguments.table)]
