@@ -242,6 +242,14 @@ scheduler's ordering, queue room and bounded issue in the smallest build
 (four grants), and the same properties run as assertions in the simulator
 (``dv/formal/README.rst``).
 
+The grant scheduler's counters and frame-time table also have small benches
+of their own, ``us_counters`` and ``us_frame_table``. The first checks that
+every counter reads the value of the last snapshot through any later traffic,
+and that each rejection, underrun and length mismatch gives one event. The
+second checks the table's entries, newest first, against a reference, and
+that a frame whose PSync was marked before a clear of the table never enters
+it.
+
 Coverage
 --------
 
