@@ -357,7 +357,7 @@ class DsBench {
     if (h.apb_write(kRegLosCtrl, config.los_run & 0xFFFF)) h.fail("ds: LOS_CTRL write failed");
     compat_ = config.compat;
     SyncConfig stored = config;
-    stored.psync_dist = std::min(stored.psync_dist, 4u);
+    stored.psync_dist = std::min(stored.psync_dist, h.max_psync_dist());
     predictor.set_sync_config(stored);
     if (shadow) shadow->set_sync_config(stored);
   }

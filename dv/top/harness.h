@@ -15,6 +15,20 @@
 #define HBL_XGS 1
 #endif
 
+// the rest of the build's configuration struct, as hbl_pkg gives it
+#ifndef HBL_MAX_GRANTS
+#define HBL_MAX_GRANTS 32
+#endif
+#ifndef HBL_MAX_EQD_FRAMES
+#define HBL_MAX_EQD_FRAMES 4
+#endif
+#ifndef HBL_PROFILES
+#define HBL_PROFILES 4
+#endif
+#ifndef HBL_MAX_PSYNC_DIST
+#define HBL_MAX_PSYNC_DIST 4
+#endif
+
 struct AxiBeat {
   uint64_t cycle;  // line cycle at which tvalid was sampled
   uint64_t data;   // W bits (upper bits 0 at W = 32)
@@ -73,6 +87,10 @@ class Harness {
   uint64_t seed() const;
   int width() const;  // 32 or 64
   bool xgspon() const;
+  unsigned max_grants() const { return HBL_MAX_GRANTS; }
+  unsigned max_eqd_frames() const { return HBL_MAX_EQD_FRAMES; }
+  unsigned profiles() const { return HBL_PROFILES; }
+  unsigned max_psync_dist() const { return HBL_MAX_PSYNC_DIST; }
   std::string test_name() const;
 
   // downstream stimulus, called once per line cycle before the rising edge

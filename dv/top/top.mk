@@ -18,16 +18,27 @@ BUILD_JOBS ?= 2
 TOP_BUILD_ROOT ?= $(abspath $(REPO)/../build/top)
 TOP_FILES ?= $(TOP_DIR)/files.f
 
-# shipped builds and their index in hbl_pkg::build_cfg()
-BUILD_INDEX := xgpon_w32:0 xgpon_w64:1 xgspon_w32:2 xgspon_w64:3
+# shipped builds and the parameter-range configurations, with their index in
+# hbl_pkg::build_cfg() and the fields of their configuration struct: mode
+# (1 for XGS-PON), width, grants, delay frames, profiles, PSync distance
+BUILD_INDEX := xgpon_w32:0 xgpon_w64:1 xgspon_w32:2 xgspon_w64:3 range_min:4 range_max:5
+BUILD_CFG_xgpon_w32 := 0 32 32 4 4 4
+BUILD_CFG_xgpon_w64 := 0 64 32 4 4 4
+BUILD_CFG_xgspon_w32 := 1 32 32 4 4 4
+BUILD_CFG_xgspon_w64 := 1 64 32 4 4 4
+BUILD_CFG_range_min := 0 32 4 0 2 0
+BUILD_CFG_range_max := 1 64 64 4 8 4
 BUILDS := $(foreach pair,$(BUILD_INDEX),$(word 1,$(subst :, ,$(pair))))
 ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of: $(BUILDS))
 endif
 BUILD_NUMBER := $(patsubst $(BUILD):%,%,$(filter $(BUILD):%,$(BUILD_INDEX)))
 
-HBL_W := $(if $(findstring _w32,$(BUILD)),32,64)
-HBL_XGS := $(if $(findstring xgspon,$(BUILD)),1,0)
+HBL_XGS := $(word 1,$(BUILD_CFG_$(BUILD)))
+HBL_W := $(word 2,$(BUILD_CFG_$(BUILD)))
+HBL_CFG_DEFINES := -DHBL_MAX_GRANTS=$(word 3,$(BUILD_CFG_$(BUILD))) \
+	-DHBL_MAX_EQD_FRAMES=$(word 4,$(BUILD_CFG_$(BUILD))) -DHBL_PROFILES=$(word 5,$(BUILD_CFG_$(BUILD))) \
+	-DHBL_MAX_PSYNC_DIST=$(word 6,$(BUILD_CFG_$(BUILD)))
 
 # the command that verilates and builds a C++ harness, per simulator; others
 # come from the tool include
@@ -51,6 +62,7 @@ CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h)
 CXX_OPT ?= -O2
 CXX_FLAGS := $(if $(filter verilator,$(SIM)),,$(CXX_OPT)) -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) \
 	-I$(TOP_DIR) -I$(REPO)/dv/model
+CXX_FLAGS += $(HBL_CFG_DEFINES)
 VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
 	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal --build-jobs $(BUILD_JOBS) \
 	-Mdir $(OBJ_DIR) -o Vtb_top

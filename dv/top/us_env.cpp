@@ -29,6 +29,9 @@ uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
 UsEnv::UsEnv(Harness& harness) : h(harness), scheduler_(UsTiming(UsBuild())) {
   build_.xgspon = h.xgspon();
   build_.width = unsigned(h.width());
+  build_.max_grants = h.max_grants();
+  build_.max_eqd_frames = h.max_eqd_frames();
+  build_.profiles = h.profiles();
   scheduler_ = UsScheduler(UsTiming(build_, 0));
   config_.profile_count = build_.profiles;
   for (auto& bank : banks_)
