@@ -407,6 +407,30 @@ moves every later bit one position earlier in the words. The deserializer must
 apply a slip to the words it delivers no more than 16 cycles after the pulse.
 The block leaves at least 32 cycles between two pulses.
 
+Deserializer latency at a slip
+------------------------------
+
+The block takes the deserializer's latency from the slip count alone, so a
+deserializer used in compatibility mode must meet the contract below. The
+line bits are numbered as the deserializer delivers them before any slip, so
+that the word sampled at edge e holds line bits eW to eW + W - 1. After n
+slips since the line reset, the word sampled at edge e must hold line bits
+eW + s to eW + s + W - 1, where s is n modulo W.
+
+Each slip therefore moves the word boundary one bit later in the line, and
+the latency from the line to ``rx_data`` falls by one bit. The slip that
+brings s back to 0 raises the latency by W - 1 bits instead, and the last
+W - 1 bits of the word before it are delivered again. The latency after n
+slips is the one after n modulo W slips, so it repeats every W slips, as a
+barrel shifter over two received words gives. The deserializer's boundary
+returns to that of no slip at the line reset, as the slip count does.
+
+The frame arrival T of the Time base section, and with it every burst's
+timing and the captured time of day, rests on this contract. With a
+deserializer that drops one bit at each slip and never delivers a bit again,
+T falls W bits short of the true arrival for every W slips since the line
+reset, and the block cannot detect it.
+
 Frame synchronization
 ---------------------
 
@@ -591,10 +615,8 @@ T = eW + o, where e is the edge that sampled the receive word holding that
 bit and o is ``SYNC_STATUS.bit_offset`` for the frame. In compatibility mode
 the PSync is at position 0 of the slipped word and o is still the reported
 offset (the slip count modulo W), so T keeps the same meaning in both modes.
-This assumes a deserializer whose delay depends on the slip count modulo W
-only, as a barrel shifter over two words gives. A deserializer that drops a
-bit for each slip, as the testbench's does, agrees with it while fewer than
-W slips have been issued since the line reset.
+This holds for a deserializer that meets the latency contract given under
+Deserializer latency at a slip.
 
 An upstream bit lasts R line bits, with R = 1 in the XGS-PON build and R = 4
 in the XG-PON build. The transmit time of edge e is tau(e) = eW / R upstream

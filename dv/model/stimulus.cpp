@@ -130,11 +130,13 @@ RxWord Serdes::next(uint64_t cycle) {
   word.cycle = cycle;
   uint64_t mask = width_ == 64 ? ~uint64_t(0) : (uint64_t(1) << width_) - 1;
 
-  // slips requested by the block, one bit each
+  // slips requested by the block. Each moves the word boundary one bit
+  // later, and the one that brings the count to a multiple of W returns the
+  // latency to that of no slip, so the last W - 1 bits come again.
   while (!pending_slips_.empty() && pending_slips_.front() <= cycle) {
     pending_slips_.pop_front();
     ++slips_;
-    if (started_) ++cursor_;
+    if (started_) cursor_ += slips_ % unsigned(width_) ? 1 : 1 - int64_t(width_);
   }
 
   if (!started_) {

@@ -112,9 +112,21 @@ class TodLine {
       sd = true;
       return false;
     }
+    // A slip moves the word boundary one bit later. The one that brings the
+    // count to a multiple of W returns the latency to that of no slip, so the
+    // last W - 1 bits of the previous word come again.
     while (!slips_.empty() && slips_.front() <= cycle) {
       slips_.pop_front();
-      discard(1);
+      if (++applied_slips_ % width_ != 0) {
+        discard(1);
+      } else {
+        if (last_noise_) h_.fatal("a slip repeats inserted bits");
+        const unsigned again = width_ - 1;
+        buffer_ &= (static_cast<unsigned __int128>(1) << count_) - 1;
+        buffer_ |= static_cast<unsigned __int128>(last_word_ & ((1ull << again) - 1)) << count_;
+        count_ += again;
+        position_ -= again;
+      }
     }
     while (drop_ > 0) {
       const unsigned bits = std::min(drop_, 64u);
@@ -133,6 +145,8 @@ class TodLine {
       count_ -= taken;
       position_ += taken;
     }
+    last_word_ = data;
+    last_noise_ = noise != 0;
     sd = !(cycle >= loss_first_ && cycle < loss_end_);
 
     if (taken == 0 || first + taken <= offset_) return false;
@@ -194,6 +208,9 @@ class TodLine {
   std::map<uint64_t, FramePlan> built_;
   std::vector<Arrival> arrivals_;
   std::deque<uint64_t> slips_;
+  uint64_t applied_slips_ = 0;
+  uint64_t last_word_ = 0;
+  bool last_noise_ = false;
   unsigned drop_ = 0;
   unsigned insert_ = 0;
   uint64_t loss_first_ = UINT64_MAX;
@@ -655,10 +672,8 @@ void stage_random_time(TodBench& bench) {
 // that disagree with tod_sec, tod_ns and pps at any edge. Each captured time
 // must equal exactly one surviving account.
 //
-// The testbench's deserializer drops a bit for each slip, which agrees with
-// the frame arrival of the specification only while fewer than W slips have
-// been issued since the line reset. In compatibility mode the frame therefore
-// starts in the first half of the word and only moves later, by few bits.
+// In compatibility mode the frame starts in the first half of the word and
+// moves later by few bits, so fewer than W slips are issued.
 HBL_TEST(tod_capture) {
   const bool compat = h.plusarg("compat", 0) != 0;
   const unsigned width = unsigned(h.width());

@@ -192,16 +192,28 @@ void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
     buffer_ |= static_cast<unsigned __int128>(word) << (128 - buffered_ - width);
     buffered_ += width;
   };
+  // A slip moves the word boundary one bit later. The one that brings the
+  // count to a multiple of W returns the latency to that of no slip, so the
+  // last W - 1 bits of the previous word come again.
   while (!slip_due_.empty() && slip_due_.front() <= cycle) {
-    if (buffered_ == 0) refill();
-    buffer_ <<= 1;
-    --buffered_;
-    ++consumed_;
     slip_due_.pop_front();
+    if ((slips_ - slip_due_.size()) % width != 0) {
+      if (buffered_ == 0) refill();
+      buffer_ <<= 1;
+      --buffered_;
+      ++consumed_;
+    } else {
+      const unsigned again = width - 1;
+      buffer_ = (buffer_ >> again) |
+                (static_cast<unsigned __int128>(last_rx_word_ & ((uint64_t(1) << again) - 1)) << (128 - again));
+      buffered_ += again;
+      consumed_ -= again;
+    }
   }
   if (buffered_ < width) refill();
   data = uint64_t(buffer_ >> (128 - width));
   if (width < 64) data &= (uint64_t(1) << width) - 1;
+  last_rx_word_ = data;
   buffer_ <<= width;
   buffered_ -= width;
   sd = signal_;
@@ -221,8 +233,10 @@ void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
     frame.sfc = (sfc_base_ + next_frame_ - sfc_base_index_) & kFieldMask;
     frame.psync_edge = cycle;
     frame.position = unsigned(first - consumed_);
-    const unsigned offset = compat_ ? unsigned(slips_ % width) : frame.position;
-    frame.arrival = int64_t(cycle) * width + offset;
+    // the line bit of the PSync in the words of the deserializer before any
+    // slip, which the slips applied modulo W give
+    const uint64_t applied = slips_ - slip_due_.size();
+    frame.arrival = int64_t(cycle) * width + int64_t(applied % width) + frame.position;
     frame_arrived(frame, cycle);
     frames_.push_back(frame);
     ++next_frame_;

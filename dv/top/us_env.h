@@ -287,6 +287,7 @@ class UsEnv {
   unsigned __int128 buffer_ = 0;
   unsigned buffered_ = 0;
   uint64_t consumed_ = 0;  // source bits taken, dropped ones included
+  uint64_t last_rx_word_ = 0;
   uint64_t next_frame_ = 0;
   uint64_t first_sfc_ = 0;
   uint64_t slips_ = 0;
