@@ -87,6 +87,7 @@ class TodLine {
   }
 
   void slip_request(uint64_t cycle) { slips_.push_back(cycle + 1 + h_.random_below(16)); }
+  uint64_t slips() const { return applied_slips_; }
   // the next words lose `bits` line bits, or carry `bits` random bits more
   void drop_bits(unsigned bits) { drop_ += bits; }
   void insert_bits(unsigned bits) { insert_ += bits; }
@@ -673,14 +674,17 @@ void stage_random_time(TodBench& bench) {
 // must equal exactly one surviving account.
 //
 // In compatibility mode the frame starts in the first half of the word and
-// moves later by few bits, so fewer than W slips are issued.
+// moves later by few bits, so fewer than W slips are issued. With
+// +wide_slips=1 it moves by nearly a word at every relock instead, and the
+// last capture must come after more than 2W slips since the line reset.
 HBL_TEST(tod_capture) {
   const bool compat = h.plusarg("compat", 0) != 0;
+  const bool wide_slips = compat && h.plusarg("wide_slips", 0) != 0;
   const unsigned width = unsigned(h.width());
   const uint64_t captures = h.plusarg("captures", 6);
   // a draw of its own, so the two modes of one seed lock at unrelated offsets
   if (compat) h.random();
-  const unsigned offset = unsigned(h.random_below(compat ? width / 2 : width));
+  const unsigned offset = unsigned(h.random_below(compat && !wide_slips ? width / 2 : width));
   unsigned slips_left = width - 1 - offset;
   TodBench bench(h, compat, offset, h.random() & kSfcMask);
 
@@ -702,6 +706,7 @@ HBL_TEST(tod_capture) {
         const unsigned relocks = unsigned((captures - round + 1) / 2);
         shift = int(std::min<uint64_t>(slips_left, 1 + h.random_below(std::max(1u, slips_left / relocks))));
         slips_left -= unsigned(shift);
+        if (wide_slips) shift = int(width - 1 - h.random_below(width / 8));
       }
       bench.lose_signal(shift);
       bench.wait_sync(where + " relock");
@@ -746,7 +751,12 @@ HBL_TEST(tod_capture) {
     bench.expect_capture("armed", where + " before the frame");
     bench.run_past(frame);
     bench.expect_capture("done", where);
+    if (wide_slips) std::printf("tod_capture: %s after %llu slips\n", where.c_str(),
+                                static_cast<unsigned long long>(bench.line.slips()));
   }
+
+  if (wide_slips && bench.line.slips() < 2 * uint64_t(width) + 1)
+    h.fail("the last capture came after " + std::to_string(bench.line.slips()) + " slips, not more than 2W");
 
   if (bench.captures_checked != captures)
     h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(captures) + " captures checked");

@@ -72,6 +72,7 @@ void UsEnv::start_line(unsigned bit_offset, bool compat, uint64_t first_sfc, uns
   next_frame_ = 0;
   slips_ = 0;
   slip_due_.clear();
+  drop_due_ = 0;
   frames_.clear();
   sfc_base_ = first_sfc_;
   sfc_base_index_ = 0;
@@ -209,6 +210,12 @@ void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
       buffered_ += again;
       consumed_ -= again;
     }
+  }
+  for (; drop_due_ > 0; --drop_due_) {
+    if (buffered_ == 0) refill();
+    buffer_ <<= 1;
+    --buffered_;
+    ++consumed_;
   }
   if (buffered_ < width) refill();
   data = uint64_t(buffer_ >> (128 - width));

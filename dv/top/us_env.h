@@ -97,6 +97,10 @@ class UsEnv {
   // line conditions; a loss of sync that they cause starts the flush of
   // expect_flush() at its edge X
   void set_signal(bool present);
+  // the line loses `bits` bits before the next word, so its frames move
+  void drop_line_bits(unsigned bits) { drop_due_ += bits; }
+  // rx_slip pulses since start_line()
+  uint64_t slips() const { return slips_; }
   void break_psync(unsigned frames);
   // SFC of the next frame the line source starts
   void set_line_sfc(uint64_t sfc);
@@ -288,6 +292,7 @@ class UsEnv {
   unsigned buffered_ = 0;
   uint64_t consumed_ = 0;  // source bits taken, dropped ones included
   uint64_t last_rx_word_ = 0;
+  unsigned drop_due_ = 0;
   uint64_t next_frame_ = 0;
   uint64_t first_sfc_ = 0;
   uint64_t slips_ = 0;
