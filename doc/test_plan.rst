@@ -227,6 +227,42 @@ hypothesis, drops those that the observed ``tod_sec`` and ``tod_ns``
 contradict, and requires each capture to equal one surviving hypothesis to
 the bit.
 
+Parameter-range and bit-slip runs
+---------------------------------
+
+The two parameter-range configurations run the top-level harness in short
+form, each built from its own configuration struct: ``range_min`` (XG-PON,
+W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0) and
+``range_max`` (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles,
+distance 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - lock from random bit offsets in both modes, and frames with 16
+       symbol errors in every codeword delivered bit-identical
+     - ``range_*_ds_lock_offsets``, ``range_*_ds_throughput``
+   * - random grants, every burst exact to the bit
+     - ``range_*_us_random``
+   * - a full grant queue (4 and 320 grants)
+     - ``range_*_us_queue_full``
+   * - an equalization-delay change with grants pending, at four delay
+       frames
+     - ``range_max_us_eqd_change``
+   * - timestamp captures, to the bit
+     - ``range_*_tod_capture``
+   * - burst timing and timestamps after more than 2W slips since the line
+       reset, at both widths
+     - ``slip_us_timing_*``, ``slip_tod_capture_*``
+
+``range_min`` has no delay frames, so its delay is always 0 and it has no
+delay change to run. The testbench's deserializers follow the latency
+contract of the specification, so the latency returns at every W-th slip
+and W - 1 bits are delivered again. ``ds_lock_offsets`` and the bit-slip
+probes cross that point many times.
+
 Unit testbenches and proofs
 ---------------------------
 
