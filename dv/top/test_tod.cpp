@@ -87,6 +87,7 @@ class TodLine {
   }
 
   void slip_request(uint64_t cycle) { slips_.push_back(cycle + 1 + h_.random_below(16)); }
+  uint64_t slips() const { return applied_slips_; }
   // the next words lose `bits` line bits, or carry `bits` random bits more
   void drop_bits(unsigned bits) { drop_ += bits; }
   void insert_bits(unsigned bits) { insert_ += bits; }
@@ -112,9 +113,21 @@ class TodLine {
       sd = true;
       return false;
     }
+    // A slip moves the word boundary one bit later. The one that brings the
+    // count to a multiple of W returns the latency to that of no slip, so the
+    // last W - 1 bits of the previous word come again.
     while (!slips_.empty() && slips_.front() <= cycle) {
       slips_.pop_front();
-      discard(1);
+      if (++applied_slips_ % width_ != 0) {
+        discard(1);
+      } else {
+        if (last_noise_) h_.fatal("a slip repeats inserted bits");
+        const unsigned again = width_ - 1;
+        buffer_ &= (static_cast<unsigned __int128>(1) << count_) - 1;
+        buffer_ |= static_cast<unsigned __int128>(last_word_ & ((1ull << again) - 1)) << count_;
+        count_ += again;
+        position_ -= again;
+      }
     }
     while (drop_ > 0) {
       const unsigned bits = std::min(drop_, 64u);
@@ -133,6 +146,8 @@ class TodLine {
       count_ -= taken;
       position_ += taken;
     }
+    last_word_ = data;
+    last_noise_ = noise != 0;
     sd = !(cycle >= loss_first_ && cycle < loss_end_);
 
     if (taken == 0 || first + taken <= offset_) return false;
@@ -194,6 +209,9 @@ class TodLine {
   std::map<uint64_t, FramePlan> built_;
   std::vector<Arrival> arrivals_;
   std::deque<uint64_t> slips_;
+  uint64_t applied_slips_ = 0;
+  uint64_t last_word_ = 0;
+  bool last_noise_ = false;
   unsigned drop_ = 0;
   unsigned insert_ = 0;
   uint64_t loss_first_ = UINT64_MAX;
@@ -655,17 +673,18 @@ void stage_random_time(TodBench& bench) {
 // that disagree with tod_sec, tod_ns and pps at any edge. Each captured time
 // must equal exactly one surviving account.
 //
-// The testbench's deserializer drops a bit for each slip, which agrees with
-// the frame arrival of the specification only while fewer than W slips have
-// been issued since the line reset. In compatibility mode the frame therefore
-// starts in the first half of the word and only moves later, by few bits.
+// In compatibility mode the frame starts in the first half of the word and
+// moves later by few bits, so fewer than W slips are issued. With
+// +wide_slips=1 it moves by nearly a word at every relock instead, and the
+// last capture must come after more than 2W slips since the line reset.
 HBL_TEST(tod_capture) {
   const bool compat = h.plusarg("compat", 0) != 0;
+  const bool wide_slips = compat && h.plusarg("wide_slips", 0) != 0;
   const unsigned width = unsigned(h.width());
   const uint64_t captures = h.plusarg("captures", 6);
   // a draw of its own, so the two modes of one seed lock at unrelated offsets
   if (compat) h.random();
-  const unsigned offset = unsigned(h.random_below(compat ? width / 2 : width));
+  const unsigned offset = unsigned(h.random_below(compat && !wide_slips ? width / 2 : width));
   unsigned slips_left = width - 1 - offset;
   TodBench bench(h, compat, offset, h.random() & kSfcMask);
 
@@ -687,6 +706,7 @@ HBL_TEST(tod_capture) {
         const unsigned relocks = unsigned((captures - round + 1) / 2);
         shift = int(std::min<uint64_t>(slips_left, 1 + h.random_below(std::max(1u, slips_left / relocks))));
         slips_left -= unsigned(shift);
+        if (wide_slips) shift = int(width - 1 - h.random_below(width / 8));
       }
       bench.lose_signal(shift);
       bench.wait_sync(where + " relock");
@@ -731,7 +751,12 @@ HBL_TEST(tod_capture) {
     bench.expect_capture("armed", where + " before the frame");
     bench.run_past(frame);
     bench.expect_capture("done", where);
+    if (wide_slips) std::printf("tod_capture: %s after %llu slips\n", where.c_str(),
+                                static_cast<unsigned long long>(bench.line.slips()));
   }
+
+  if (wide_slips && bench.line.slips() < 2 * uint64_t(width) + 1)
+    h.fail("the last capture came after " + std::to_string(bench.line.slips()) + " slips, not more than 2W");
 
   if (bench.captures_checked != captures)
     h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(captures) + " captures checked");

@@ -29,6 +29,9 @@ uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
 UsEnv::UsEnv(Harness& harness) : h(harness), scheduler_(UsTiming(UsBuild())) {
   build_.xgspon = h.xgspon();
   build_.width = unsigned(h.width());
+  build_.max_grants = h.max_grants();
+  build_.max_eqd_frames = h.max_eqd_frames();
+  build_.profiles = h.profiles();
   scheduler_ = UsScheduler(UsTiming(build_, 0));
   config_.profile_count = build_.profiles;
   for (auto& bank : banks_)
@@ -69,6 +72,7 @@ void UsEnv::start_line(unsigned bit_offset, bool compat, uint64_t first_sfc, uns
   next_frame_ = 0;
   slips_ = 0;
   slip_due_.clear();
+  drop_due_ = 0;
   frames_.clear();
   sfc_base_ = first_sfc_;
   sfc_base_index_ = 0;
@@ -189,16 +193,34 @@ void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
     buffer_ |= static_cast<unsigned __int128>(word) << (128 - buffered_ - width);
     buffered_ += width;
   };
+  // A slip moves the word boundary one bit later. The one that brings the
+  // count to a multiple of W returns the latency to that of no slip, so the
+  // last W - 1 bits of the previous word come again.
   while (!slip_due_.empty() && slip_due_.front() <= cycle) {
+    slip_due_.pop_front();
+    if ((slips_ - slip_due_.size()) % width != 0) {
+      if (buffered_ == 0) refill();
+      buffer_ <<= 1;
+      --buffered_;
+      ++consumed_;
+    } else {
+      const unsigned again = width - 1;
+      buffer_ = (buffer_ >> again) |
+                (static_cast<unsigned __int128>(last_rx_word_ & ((uint64_t(1) << again) - 1)) << (128 - again));
+      buffered_ += again;
+      consumed_ -= again;
+    }
+  }
+  for (; drop_due_ > 0; --drop_due_) {
     if (buffered_ == 0) refill();
     buffer_ <<= 1;
     --buffered_;
     ++consumed_;
-    slip_due_.pop_front();
   }
   if (buffered_ < width) refill();
   data = uint64_t(buffer_ >> (128 - width));
   if (width < 64) data &= (uint64_t(1) << width) - 1;
+  last_rx_word_ = data;
   buffer_ <<= width;
   buffered_ -= width;
   sd = signal_;
@@ -218,8 +240,10 @@ void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
     frame.sfc = (sfc_base_ + next_frame_ - sfc_base_index_) & kFieldMask;
     frame.psync_edge = cycle;
     frame.position = unsigned(first - consumed_);
-    const unsigned offset = compat_ ? unsigned(slips_ % width) : frame.position;
-    frame.arrival = int64_t(cycle) * width + offset;
+    // the line bit of the PSync in the words of the deserializer before any
+    // slip, which the slips applied modulo W give
+    const uint64_t applied = slips_ - slip_due_.size();
+    frame.arrival = int64_t(cycle) * width + int64_t(applied % width) + frame.position;
     frame_arrived(frame, cycle);
     frames_.push_back(frame);
     ++next_frame_;
