@@ -677,16 +677,15 @@ module hbl_us_grant_sched #(
   logic          rejected_q;
   seq_t          take_seq_q;
   seq_t          verdict_seq_q;
-  time_t         issue_time_q;
-  time_t         deadline_time_q;
   seq_t          verdict_seq;
   time_t         issue_margin;
   time_t         deadline_margin;
   logic          burst_kept;
 
   assign verdict_seq = reject_valid_q ? reject_seq_q : wait_seq_q;
-  assign issue_margin = now - issue_time_q;
-  assign deadline_margin = now - deadline_time_q - time_t'(STEP);
+  // the held times lie one step before the issue time and the last issue time
+  assign issue_margin = now - wait_issue_q - time_t'(STEP);
+  assign deadline_margin = now - wait_last_q - time_t'(2 * STEP);
   assign burst_kept = burst_valid_q && !issue_fire && !late_due_q && !flush_start && !flushing_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -712,10 +711,6 @@ module hbl_us_grant_sched #(
   always_ff @(posedge clk) begin
     hold_req_q   <= grant_req;
     burst_prev_q <= burst_q;
-    if (passed) begin
-      issue_time_q    <= slack + now + time_t'(STEP);
-      deadline_time_q <= deadline_slack + now + time_t'(STEP);
-    end
   end
 
   // one expression each, so that the formal tools can take them

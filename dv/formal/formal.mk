@@ -5,7 +5,7 @@ SBY ?= sby
 FORMAL_OUT := $(OUT)/formal
 FORMAL_SYNC_TASKS := w32 w64 single_w32 single_w64 mode_w32
 FORMAL_SVA_RUNS := w64:BUILD=3 single_w32:BUILD=2,SINGLE_PSYNC=1
-FORMAL_GRANT_TASKS := order keys wait shadow time
+FORMAL_GRANT_TASKS := order keys wait time
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
 	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result) \

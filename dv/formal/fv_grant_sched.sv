@@ -627,9 +627,6 @@ module fv_grant_sched #(
       // waiting grant
       h_burst_waiting :
       assert (!(u_sched.burst_valid_q || u_sched.late_due_q) || u_sched.waiting_q);
-      h_issue_time :
-      assert (!u_sched.waiting_q || (u_sched.issue_time_q == issue_time
-          && u_sched.deadline_time_q == deadline));
       h_wait_times :
       assert (!u_sched.waiting_q || (u_sched.wait_issue_q == issue_time
           - time_t'(STEP) && u_sched.wait_last_q == deadline - time_t'(STEP)));

@@ -2,7 +2,6 @@
 order
 keys
 wait
-shadow
 time
 
 [options]
@@ -10,7 +9,6 @@ mode prove
 depth 3
 keys: depth 2
 wait: depth 2
-shadow: depth 2
 timeout 300
 
 [engines]
@@ -24,15 +22,12 @@ prep -top fv_grant_sched
 # steps, each task assuming what the tasks before it proved (see the README).
 select -set keys c:h_keys c:h_fresh c:*h_base
 select -set wait c:h_wait_times
-select -set shadow c:h_issue_time
 select -set timing c:p_issue_not_early c:p_issue_on_time c:p_deadline c:u_sched.ap_issue_time c:u_sched.ap_issue_deadline c:h_late_due c:h_burst_time c:h_burst_due c:h_past_deadline
-order: chformal -assert -remove @keys @wait @shadow @timing
-keys: chformal -assert -remove @wait @shadow @timing
+order: chformal -assert -remove @keys @wait @timing
+keys: chformal -assert -remove @wait @timing
 keys: chformal -assert -assert2assume c:* @keys %d
-wait: chformal -assert -remove @shadow @timing
+wait: chformal -assert -remove @timing
 wait: chformal -assert -assert2assume c:* @wait %d
-shadow: chformal -assert -remove @wait @timing
-shadow: chformal -assert -assert2assume c:* @shadow %d
 time: chformal -assert -assert2assume c:* @timing %d
 
 # paths from the repository root, where make runs
