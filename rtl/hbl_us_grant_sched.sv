@@ -114,32 +114,28 @@ module hbl_us_grant_sched #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_q               <= '0;
-      lag_q                <= '0;
-      profile_count_q      <= '0;
-      lead_late_q          <= '0;
-      lag_late_q           <= '0;
-      profile_count_late_q <= '0;
-      bank_q               <= 1'b0;
-      bank_late_q          <= 1'b0;
-      enable_q             <= 1'b0;
-      in_sync_q            <= 1'b0;
-      key_q                <= '0;
-      deadline_key_q       <= '0;
+      enable_q  <= 1'b0;
+      in_sync_q <= 1'b0;
     end else begin
-      lead_q <= ctrl.lead;
-      lag_q <= ctrl.lag;
-      profile_count_q <= ctrl.profile_count;
-      lead_late_q <= lead_q;
-      lag_late_q <= lag_q;
-      profile_count_late_q <= profile_count_q;
-      bank_q <= active_bank;
-      bank_late_q <= bank_q;
-      enable_q <= ctrl.enable;
+      enable_q  <= ctrl.enable;
       in_sync_q <= sync_status.state == HBL_SYNC_SYNC;
-      key_q <= now + time_t'(3 * STEP) + time_t'(ctrl.lead) + time_t'(ctrl.issue_lead);
-      deadline_key_q <= now + time_t'(3 * STEP + ISSUE_LEAD_MIN) + time_t'(ctrl.lead);
     end
+  end
+
+  // The samples and time keys need no reset, because no grant reaches the
+  // check stage within three edges of reset. Without it each key follows now
+  // at every edge, which keeps the proofs of the check times short.
+  always_ff @(posedge clk) begin
+    lead_q <= ctrl.lead;
+    lag_q <= ctrl.lag;
+    profile_count_q <= ctrl.profile_count;
+    lead_late_q <= lead_q;
+    lag_late_q <= lag_q;
+    profile_count_late_q <= profile_count_q;
+    bank_q <= active_bank;
+    bank_late_q <= bank_q;
+    key_q <= now + time_t'(3 * STEP) + time_t'(ctrl.lead) + time_t'(ctrl.issue_lead);
+    deadline_key_q <= now + time_t'(3 * STEP + ISSUE_LEAD_MIN) + time_t'(ctrl.lead);
   end
 
   logic lost_sync;
