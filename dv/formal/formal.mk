@@ -5,15 +5,20 @@ SBY ?= sby
 FORMAL_OUT := $(OUT)/formal
 FORMAL_SYNC_TASKS := w32 w64 single_w32 single_w64 mode_w32
 FORMAL_SVA_RUNS := w64:BUILD=3 single_w32:BUILD=2,SINGLE_PSYNC=1
-FORMAL_GRANT_TASKS := order keys wait time
+FORMAL_GRANT_TASKS := order entry wait time order_eqd entry_eqd wait_eqd time_eqd
+# the simulator runs of the grant properties, the second with one delay frame
+FORMAL_GRANT_SVA_RUNS := sva: sva_eqd:EQD_FRAMES=1
+FORMAL_GRANT_SVA_RESULTS := $(foreach run,$(FORMAL_GRANT_SVA_RUNS),\
+  $(FORMAL_OUT)/grant_$(word 1,$(subst :, ,$(run))).result)
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
 	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result) \
 	$(addprefix $(FORMAL_OUT)/grant_,$(addsuffix .result,$(FORMAL_GRANT_TASKS))) \
-	$(FORMAL_OUT)/grant_sva.result
+	$(FORMAL_GRANT_SVA_RESULTS)
 
 formal_comma := ,
 sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_SVA_RUNS)))))
+grant_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_GRANT_SVA_RUNS)))))
 
 .PHONY: formal
 
@@ -34,6 +39,6 @@ $(FORMAL_OUT)/grant_%.result: FORCE
 	$(call record,formal grant $*,$(SBY) -f -d $(FORMAL_OUT)/grant_$* dv/formal/grant_sched.sby $* \
 	  && grep -q '^PASS' $(FORMAL_OUT)/grant_$*/status)
 
-$(FORMAL_OUT)/grant_sva.result: FORCE
-	$(call record,formal grant sva,$(SIM_RUN) $(FORMAL_OUT)/grant_sva 1 tb_fv_grant_sched \
-	  -f dv/formal/files_grant_sched.f)
+$(FORMAL_GRANT_SVA_RESULTS): $(FORMAL_OUT)/grant_%.result: FORCE
+	$(call record,formal grant $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/grant_$* 1 \
+	  tb_fv_grant_sched -f dv/formal/files_grant_sched.f $(call grant_sva_parameters,$*))

@@ -1,6 +1,16 @@
 module fv_grant_sched #(
     parameter int unsigned BUILD = hbl_pkg::HBL_BUILD_RANGE_MIN,
-    localparam hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::build_cfg(BUILD),
+    // the build's own delay frames, or more for a larger frame table and queue
+    parameter int unsigned EQD_FRAMES = hbl_pkg::build_cfg(BUILD).max_eqd_frames,
+    localparam hbl_pkg::hbl_cfg_t BuildCfg = hbl_pkg::build_cfg(BUILD),
+    localparam hbl_pkg::hbl_cfg_t Cfg = '{
+        mode: BuildCfg.mode,
+        width: BuildCfg.width,
+        max_grants: BuildCfg.max_grants,
+        max_eqd_frames: EQD_FRAMES,
+        profiles: BuildCfg.profiles,
+        max_psync_dist: BuildCfg.max_psync_dist
+    },
     localparam int unsigned TIME_BITS = hbl_pkg::US_TIME_BITS,
     localparam int unsigned TAG_BITS = hbl_pkg::GRANT_TAG_BITS
 ) (
@@ -330,6 +340,7 @@ module fv_grant_sched #(
   // formal runs start from this value, and the first edge is in reset
   /* verilator lint_off PROCASSINIT */
   logic first = 1'b1;
+  logic early = 1'b1;
   /* verilator lint_on PROCASSINIT */
   logic [TAG_BITS-1:0] watch_tag_q;
   time_t now_q;
@@ -351,6 +362,7 @@ module fv_grant_sched #(
 
   always_ff @(posedge clk) begin
     first <= 1'b0;
+    early <= first;
     watch_tag_q <= watch_tag;
     now_q <= now;
     ctrl_q <= ctrl;
@@ -543,6 +555,36 @@ module fv_grant_sched #(
       h_count : assert (pending_q == unchecked + count_t'(decided));
       h_depth : assert (pending_q <= count_t'(DEPTH));
       h_decided_one : assert (!(u_sched.reject_valid_q && u_sched.waiting_q));
+      h_rejected : assert (!u_sched.rejected_q || u_sched.reject_valid_q);
+      h_reset_closed : assert (settle_q != 2'd0 || !u_sched.ready_q);
+      h_flush_held :
+      assert (!(u_sched.flushing_q && (u_sched.burst_valid_q || u_sched.late_due_q)));
+      h_forced_alone : assert (!(u_sched.u_responses.forced_q && u_sched.reject_valid_q));
+      h_reject_status :
+      assert (!u_sched.reject_valid_q || !(u_sched.reject_status_q inside {HBL_GRANT_ISSUED,
+          HBL_GRANT_SENT, HBL_GRANT_UNDERRUN, HBL_GRANT_ABANDONED}));
+
+      // the scheduler's and the responses' own assertions, taken at the same
+      // edge, so that an induction step of depth 1 has them in the edge before
+      h_sched_checks :
+      assert ((!u_sched.accept || 32'(u_sched.ram_count_q) < DEPTH)
+          && (!u_sched.ram_read || u_sched.ram_count_q != '0)
+          && u_sched.count_q >= u_sched.ram_count_q
+          && (!u_sched.s0_move || u_sched.ram_rd_data.seq == u_sched.take_seq_q)
+          && (!u_sched.verdict_out || u_sched.verdict_seq == u_sched.verdict_seq_q)
+          && (!u_sched.flushing_q || !u_sched.grant_req_ready));
+      h_response_checks :
+      assert (!(u_sched.u_responses.reject_valid && u_sched.u_responses.issue)
+          && !(u_sched.u_responses.forced_q && u_sched.u_responses.verdict)
+          && (!u_sched.u_responses.pop || u_sched.u_responses.head_wait <= 8'd9)
+          && (!outcome_valid || 32'(u_sched.u_responses.outcomes_q) < RING)
+          && (!u_sched.u_responses.issue || 32'(u_sched.u_responses.ring_count_q) < RING)
+          && (!outcome_valid || u_sched.u_responses.outcomes_q < u_sched.u_responses.ring_count_q)
+          && (!u_sched.u_responses.pop || u_sched.u_responses.ring_number_q[pop_ptr]
+          == u_sched.u_responses.answered_q));
+      h_burst_held :
+      assert (!u_sched.burst_hold_q
+          || (u_sched.burst_valid_q && u_sched.burst_q == u_sched.burst_prev_q));
       h_ram_addr : assert (ram_used == ((ram_count == count_t'(DEPTH)) ? '0 : ram_count));
       h_wr_range : assert (32'(u_sched.wr_addr_q) < DEPTH && 32'(u_sched.rd_addr_q) < DEPTH);
       h_ready : assert (!u_sched.ready_q || (pending_q < count_t'(DEPTH) && !u_sched.flushing_q));
@@ -555,11 +597,7 @@ module fv_grant_sched #(
           u_sched.accept_delay_q
       )) == unchecked);
 
-      // settings and time keys, from the third edge after reset
-      h_keys :
-      assert (settle_q < 2'd2 || (u_sched.lead_q == ctrl.lead && u_sched.lead_late_q == ctrl.lead
-          && u_sched.key_q == now + time_t'(2 * STEP) + time_t'(ctrl.lead) + time_t'(ctrl.issue_lead)
-          && u_sched.deadline_key_q == now + time_t'(2 * STEP + ISSUE_LEAD_MIN) + time_t'(ctrl.lead)));
+      // an empty pipeline in the first edges after reset
       h_fresh :
       assert (settle_q == 2'd3 || (!(u_sched.s0_valid_q || u_sched.s1_valid_q
           || u_sched.s2_valid_q || decided) && (settle_q == 2'd2 || pending_q == '0)));
@@ -613,6 +651,13 @@ module fv_grant_sched #(
       assert (!loaded_q || (u_sched.s0_valid_q && read_out_q == (live && watch_seq_q == take_seq)));
       h_read_out : assert (!read_out_q || loaded_q);
       h_age : assert (!live || age_q != '0);
+      h_fill_s0 :
+      assert (!(live && age_q >= age_t'(2) && !(ahead_q == '0 && decided))
+          || u_sched.s0_valid_q || (u_sched.s1_valid_q && watch_seq_q == take_seq - 1'b1)
+          || (u_sched.s2_valid_q && watch_seq_q == unchecked_seq));
+      h_fill_s1 :
+      assert (!(live && age_q >= age_t'(3) && !(ahead_q == '0 && decided))
+          || u_sched.s1_valid_q || (u_sched.s2_valid_q && watch_seq_q == unchecked_seq));
       h_no_bubble :
       assert (!(live && age_q >= age_t'(4) && !(ahead_q == '0 && decided))
           || (u_sched.s2_valid_q && (watch_seq_q == unchecked_seq || (u_sched.s1_valid_q
@@ -643,7 +688,8 @@ module fv_grant_sched #(
           || 32'(deadline_margin) < STEP * (RING + 1 - 32'(ring_count)));
 
       // outcome ring
-      h_outstanding : assert (outstanding_q == ring_count && ring_count <= ring_count_t'(RING));
+      h_ring_bound : assert (ring_count <= ring_count_t'(RING));
+      h_outstanding : assert (outstanding_q == ring_count);
       h_owed : assert (outcomes <= ring_count && owed_q == ring_count - outcomes);
       h_push_ptr : assert (u_sched.u_responses.push_ptr_q - pop_ptr == ptr_t'(ring_count));
       h_outcome_ptr : assert (u_sched.u_responses.outcome_ptr_q - pop_ptr == ptr_t'(outcomes));
@@ -663,15 +709,41 @@ module fv_grant_sched #(
     end
   end
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_base
+  // now and the issue lead as the time keys took them, two edges back
+  time_t                       now_late_q;
+  logic  [ISSUE_LEAD_BITS-1:0] issue_lead_q;
+  logic  [ISSUE_LEAD_BITS-1:0] issue_lead_late_q;
+
+  always_ff @(posedge clk) begin
+    now_late_q        <= now_q;
+    issue_lead_q      <= ctrl.issue_lead;
+    issue_lead_late_q <= issue_lead_q;
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    // the entry's start as the bases were formed from it
+    time_t start_q;
+
+    always_ff @(posedge clk) begin
+      start_q <= u_sched.table_start_next[i];
+    end
+
     always_comb begin
-      if (rst_n && !first && settle_q >= 2'd2) begin
-        h_base :
-        assert (u_sched.late_base_q[i] == u_sched.table_start[i] - now - time_t'(STEP)
-            - time_t'(ctrl.lead) - time_t'(ctrl.issue_lead)
-            && u_sched.deadline_base_q[i] == u_sched.table_start[i] - now
-            - time_t'(STEP + ISSUE_LEAD_MIN) - time_t'(ctrl.lead)
-            && u_sched.lead_edge_q[i] == u_sched.table_start[i] - time_t'(ctrl.lead));
+      if (!early) begin
+        // The check stage's times, one entry at a time, from the registers'
+        // own next state. The solver takes the sums apart quickly only
+        // without the entry multiplexer and without other assumptions, so
+        // h_entry_times is proved alone.
+        h_entry_start :
+        assert (u_sched.table_start[i] == start_q && issue_lead_late_q == ctrl.issue_lead
+            && now == now_late_q + time_t'(2 * STEP));
+        h_entry_times :
+        assert (u_sched.late_base_q[i] + u_sched.s2_q.offset + (now_late_q + time_t'(2 * STEP))
+            == start_q + u_sched.s2_q.offset - time_t'(u_sched.lead_late_q)
+            - time_t'(issue_lead_late_q) - time_t'(STEP)
+            && u_sched.deadline_base_q[i] + u_sched.s2_q.offset + (now_late_q + time_t'(2 * STEP))
+            == start_q + u_sched.s2_q.offset - time_t'(u_sched.lead_late_q)
+            - time_t'(ISSUE_LEAD_MIN) - time_t'(STEP));
       end
     end
   end

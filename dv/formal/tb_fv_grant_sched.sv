@@ -1,5 +1,6 @@
 module tb_fv_grant_sched #(
     parameter int unsigned BUILD = hbl_pkg::HBL_BUILD_RANGE_MIN,
+    parameter int unsigned EQD_FRAMES = hbl_pkg::build_cfg(BUILD).max_eqd_frames,
     parameter int unsigned RUNS = 40,
     parameter int unsigned RUN_EDGES = 4000
 );
@@ -7,10 +8,11 @@ module tb_fv_grant_sched #(
   import hbl_pkg::*;
 
   localparam hbl_cfg_t Cfg = build_cfg(BUILD);
+  localparam int unsigned ENTRIES = EQD_FRAMES + 2;
   localparam int unsigned W = Cfg.width;
   localparam int unsigned R = us_bit_ratio(Cfg);
   localparam int unsigned LINE_BITS = US_TIME_BITS + 2;
-  localparam int unsigned DEPTH = grant_queue_depth(Cfg);
+  localparam int unsigned DEPTH = Cfg.max_grants * (EQD_FRAMES + 1);
   // frames come far more often than on a line, so that grants find fresh entries
   localparam int unsigned FRAME_EDGES = 400;
   localparam int unsigned HOLD_BURSTS = 8;
@@ -43,7 +45,8 @@ module tb_fv_grant_sched #(
   end
 
   fv_grant_sched #(
-      .BUILD(BUILD)
+      .BUILD     (BUILD),
+      .EQD_FRAMES(EQD_FRAMES)
   ) u_fv (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -97,7 +100,7 @@ module tb_fv_grant_sched #(
   int unsigned disable_left;
   logic [SFC_BITS-1:0] sfc_next;
   logic [FRAME_TAG_BITS-1:0] tag_next;
-  logic [SFC_LOW_BITS-1:0] recent_sfc[2];
+  logic [SFC_LOW_BITS-1:0] recent_sfc[ENTRIES];
 
   // bursts held by the builder, answered in order after a random time
   int unsigned held_done[$];
@@ -112,11 +115,14 @@ module tb_fv_grant_sched #(
   int unsigned queue_full = 0;
   int unsigned watched_outcomes = 0;
   int unsigned watched_verdicts = 0;
+  int unsigned delay_changes = 0;
+  int unsigned oldest_checked = 0;
   /* verilator lint_on PROCASSINIT */
 
   function automatic bit covered();
     return issued != 0 && rejected != 0 && flushed != 0 && outcomes != 0 && deadline_late != 0
-        && queue_full != 0 && watched_outcomes != 0 && watched_verdicts != 0;
+        && queue_full != 0 && watched_outcomes != 0 && watched_verdicts != 0
+        && (EQD_FRAMES == 0 || (delay_changes != 0 && oldest_checked != 0));
   endfunction
 
   task automatic plan_run();
@@ -159,7 +165,8 @@ module tb_fv_grant_sched #(
     end else if (grant_req.tag == watch_tag) begin
       grant_req.tag = watch_tag + 1'b1;
     end
-    grant_req.sfc_low = chance(8) ? SFC_LOW_BITS'($urandom()) : recent_sfc[chance(4)];
+    grant_req.sfc_low = chance(8) ? SFC_LOW_BITS'($urandom()) :
+        recent_sfc[chance(4)?$urandom_range(ENTRIES-1, 1) : 0];
     // starts mostly rise in steps wider than a burst, so that many pass
     start = GRANT_WORD_BITS'($urandom());
     if (!chance(16)) begin
@@ -198,11 +205,19 @@ module tb_fv_grant_sched #(
       frame_info.frame_tag = tag_next;
       frame_info.sfc = sfc_next;
       frame_info.sfc_ok = !chance(10);
-      recent_sfc[1] = recent_sfc[0];
-      recent_sfc[0] = sfc_next[SFC_LOW_BITS-1:0];
+      for (int i = ENTRIES - 1; i > 0; i--) begin
+        recent_sfc[i] = recent_sfc[i-1];
+      end
+      recent_sfc[0]  = sfc_next[SFC_LOW_BITS-1:0];
       frame_requests = 0;
       sfc_next++;
       tag_next++;
+    end
+
+    // equalization delay, changed now and then with grants pending, so that
+    // the table holds frames timed with different delays
+    if (EQD_FRAMES != 0 && chance(300)) begin
+      ctrl.eq_delay = EQD_BITS'(R * $urandom_range(2000, 0));
     end
 
     // loss of sync and enable low start flushes
@@ -253,6 +268,12 @@ module tb_fv_grant_sched #(
 
   // builder side and counts, sampled at the rising edge
 
+  logic [EQD_BITS-1:0] eq_delay_q;
+
+  always @(posedge clk) begin
+    eq_delay_q <= ctrl.eq_delay;
+  end
+
   always @(posedge clk) begin
     accepted <= u_fv.accept;
     if (rst_n) begin
@@ -268,6 +289,9 @@ module tb_fv_grant_sched #(
       queue_full <= queue_full + 32'(32'(u_fv.pending_q) == DEPTH);
       watched_outcomes <= watched_outcomes + 32'(u_fv.rsp_outcome && u_fv.rsp_watched);
       watched_verdicts <= watched_verdicts + 32'(u_fv.rsp_verdict && u_fv.rsp_watched);
+      delay_changes <= delay_changes + 32'(ctrl.eq_delay != eq_delay_q && u_fv.pending_q != '0);
+      oldest_checked <= oldest_checked + 32'(u_fv.u_sched.norm_take && u_fv.u_sched.present
+          && 32'(u_fv.u_sched.s2_q.match.age) == ENTRIES - 1);
     end
   end
 
@@ -276,8 +300,9 @@ module tb_fv_grant_sched #(
   initial begin
     sfc_next = SFC_BITS'($urandom());
     tag_next = '0;
-    recent_sfc[0] = '0;
-    recent_sfc[1] = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      recent_sfc[i] = '0;
+    end
     grant_req_valid = 1'b0;
     grant_req = '0;
     sync_status = '0;
@@ -304,9 +329,9 @@ module tb_fv_grant_sched #(
     end
 
     $display(
-        "tb_fv_grant_sched: %0d runs, %0d issued, %0d rejected, %0d flushed, %0d outcomes, %0d late at the last issue time, %0d edges full, watched %0d verdicts and %0d outcomes",
+        "tb_fv_grant_sched: %0d runs, %0d issued, %0d rejected, %0d flushed, %0d outcomes, %0d late at the last issue time, %0d edges full, watched %0d verdicts and %0d outcomes, %0d delay changes with grants queued, %0d checked against the oldest entry",
         RUNS, issued, rejected, flushed, outcomes, deadline_late, queue_full, watched_verdicts,
-        watched_outcomes);
+        watched_outcomes, delay_changes, oldest_checked);
     if (!covered()) begin
       $fatal(1, "the runs did not reach every kind of response");
     end
