@@ -239,8 +239,8 @@ parameter-range builds (4 grants with no delay and 2 profiles, 64 grants
 with four frames and 8 profiles). ``make formal`` proves the frame
 synchronizer's hysteresis by k-induction at both widths, and the grant
 scheduler's ordering, queue room and bounded issue in the smallest build
-(four grants), and the same properties run as assertions in the simulator
-(``dv/formal/README.rst``).
+(four grants) and in the same build with one delay frame, and the same
+properties run as assertions in the simulator (``dv/formal/README.rst``).
 
 Coverage
 --------
