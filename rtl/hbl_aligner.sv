@@ -290,6 +290,10 @@ module hbl_aligner #(
   a_slip_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rx_slip |=> !rx_slip [* (SLIP_GAP - 1)]);
 
+  // the synchronizer reads the slip count at a load as the start of the new slips
+  a_slip_load_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_load |-> slips_pending == '0 && !rx_slip);
+
   a_slip_compat :
   assert property (@(posedge clk) disable iff (!rst_n) rx_slip |-> compat);
 

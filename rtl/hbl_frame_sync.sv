@@ -148,8 +148,16 @@ module hbl_frame_sync #(
   logic placed;
   logic slip_load_d;
   logic [OFFSET_BITS-1:0] slip_count_d;
+  logic [OFFSET_BITS:0] slip_total;
+  logic slip_wrap;
   hbl_ds_side_t side_d;
   hbl_ds_loss_t loss_d;
+
+  // The deserializer delivers W - 1 bits again at the slip that brings the slip
+  // count back to a multiple of W, so a candidate whose slips pass one sees its
+  // next PSync a word late. The frame count holds for one word to follow it.
+  assign slip_total = {1'b0, slip_offset} + {1'b0, slip_count};
+  assign slip_wrap  = slip_load && slip_total[OFFSET_BITS];
 
   always_comb begin
     blocked = lost_prev_q || los_d;
@@ -228,6 +236,8 @@ module hbl_frame_sync #(
     // the frame restarts its count at the word that declared sync
     if (gain) begin
       position_d = POSITION_BITS'(1);
+    end else if (slip_wrap) begin
+      position_d = position_q;
     end else if (position_q == POSITION_BITS'(FRAME_WORDS - 1)) begin
       position_d = '0;
     end else begin
