@@ -190,6 +190,7 @@ module tb_sync #(
   bit flat_line;
   int slip_delay[$];
   int slips_seen;
+  int slips_applied;
   int last_slip_line;
 
   // loss of signal as the line sees it
@@ -222,12 +223,18 @@ module tb_sync #(
         for (int i = 0; i < slip_delay.size(); i++) begin
           slip_delay[i]--;
         end
+        // Each slip drops one bit, except the one that brings the slip count
+        // back to a multiple of W, which delivers the last W - 1 bits again.
         while (slip_delay.size() > 0 && slip_delay[0] == 0) begin
           void'(slip_delay.pop_front());
+          slips_applied++;
           phase++;
           if (phase == W) begin
             phase = 0;
             cur_j++;
+          end
+          if (slips_applied % W == 0) begin
+            cur_j--;
           end
         end
 
@@ -430,6 +437,7 @@ module tb_sync #(
     line_count = 0;
     slip_delay.delete();
     slips_seen = 0;
+    slips_applied = 0;
     last_slip_line = -100;
     sd_low = 1'b0;
     flat_line = 1'b0;
@@ -509,6 +517,52 @@ module tb_sync #(
       check(status.state == HBL_SYNC_SYNC && count_missed == 0, "compat: sync not held");
     end
     $display("compat: lock at the second PSync with slips");
+  endtask
+
+  // A compatibility-mode lock, then a line delayed by some bits, so that the
+  // relock slips the deserializer again. The relock is due at the second
+  // PSync whether or not its slips take the count past a multiple of W.
+  task automatic test_compat_wrap();
+    int firsts[4];
+    int shifts[4];
+    firsts[0] = int'($urandom_range(W - 1, 1));
+    shifts[0] = W - firsts[0];
+    firsts[1] = W - 1;
+    shifts[1] = W - 1;
+    firsts[2] = int'($urandom_range(W - 1, 2));
+    shifts[2] = int'($urandom_range(W - 1, W - firsts[2] + 1));
+    firsts[3] = int'($urandom_range(W - 2, 1));
+    shifts[3] = int'($urandom_range(W - 1 - firsts[3], 1));
+    foreach (firsts[i]) begin
+      int total;
+      total = firsts[i] + shifts[i];
+      set_defaults();
+      ctrl.compat = 1'b1;
+      ctrl.loss_count = 4'd1;
+      lock_at(firsts[i], 2);
+      run_to_frame_word(2, 5000);
+      skip_data = 1'b1;
+      phase -= shifts[i];
+      if (phase < 0) begin
+        phase += W;
+        cur_j--;
+      end
+      run_to_frame_word(3, 100);
+      check(count_frame_lost == 1 && stop_j == 3 * WPF, $sformatf(
+            "compat slips %0d+%0d: frame loss missing", firsts[i], shifts[i]));
+      skip_data = 1'b0;
+      run_to_frame_word(4, 100);
+      check(count_gained == 2 && first_sof_frame == 4, $sformatf(
+            "compat slips %0d+%0d: relock at frame %0d", firsts[i], shifts[i], first_sof_frame));
+      check(slips_seen == total, $sformatf(
+            "compat slips %0d+%0d: %0d slips", firsts[i], shifts[i], slips_seen));
+      check(int'(status.bit_offset) == total % W, $sformatf(
+            "compat slips %0d+%0d reported as %0d", firsts[i], shifts[i], status.bit_offset));
+      run_to_frame_word(6, 100);
+      check(status.state == HBL_SYNC_SYNC && count_missed == 1 && count_gained == 2, $sformatf(
+            "compat slips %0d+%0d: sync not held", firsts[i], shifts[i]));
+    end
+    $display("compat: relock at the second PSync with the slip count past W and short of it");
   endtask
 
   task automatic test_distance();
@@ -686,6 +740,7 @@ module tb_sync #(
 
     test_offsets();
     test_compat();
+    test_compat_wrap();
     test_distance();
     test_confirm();
     test_decoys();
