@@ -51,10 +51,10 @@ module fv_frame_sync #(
   // synchronizer
 
   logic [OFFSET_BITS-1:0] sel_offset;
-  // the frame words, the slip request and the bit offset are not checked here
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the frame words and the bit offset are not checked here
   logic slip_load;
   logic [OFFSET_BITS-1:0] slip_count;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [W-1:0] out_data;
   hbl_ds_side_t out_side;
   hbl_ds_loss_t loss;
@@ -143,6 +143,32 @@ module fv_frame_sync #(
       if (watch_due) begin
         run <= !match[watch_offset] ? '0 : run + RUN_BITS'(run != '1);
       end
+    end
+  end
+
+  // Frame phase of the next PSync of a compatibility-mode candidate. Its slips
+  // start from slip_offset at the load, and a count that passes W - 1 brings
+  // the PSync one word later in the received words.
+
+  logic load_wrap;
+  position_t load_word;
+  position_t due_phase_q;
+  position_t due_phase;
+  logic gain_due_q;
+
+  always_comb begin
+    load_wrap = 32'(slip_offset) + 32'(slip_count) >= W;
+    load_word = (frame_word == '0) ? position_t'(FRAME_WORDS - 1) : frame_word - 1'b1;
+    due_phase = !slip_load ? due_phase_q : load_wrap ? frame_word : load_word;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_phase_q <= '0;
+      gain_due_q  <= 1'b0;
+    end else begin
+      due_phase_q <= due_phase;
+      gain_due_q  <= frame_word == due_phase;
     end
   end
 
@@ -340,6 +366,7 @@ module fv_frame_sync #(
       p_gain_after_run :
       assert (!(entering && gain_at_watch_q && sel_offset == watch_offset) || run_enough_q);
       p_compat_one_candidate : assert (!compat || cand_seen[CANDIDATES-1:1] == '0);
+      p_compat_due : assert (!(entering && compat) || gain_due_q);
       p_gain_event : assert (events.sync_gained == entering);
       p_leave_by_miss_or_los :
       assert (state_q != HBL_SYNC_SYNC || left_sync == (miss_limit_q || word_lost_late));
@@ -364,10 +391,13 @@ module fv_frame_sync #(
   // induction helpers on the synchronizer's state
 
   position_t until_watch;
+  position_t until_due_phase;
 
   always_comb begin
     until_watch = (watch_phase >= frame_word) ? watch_phase - frame_word
         : position_t'(32'(watch_phase) + FRAME_WORDS - 32'(frame_word));
+    until_due_phase = (due_phase >= frame_word) ? due_phase - frame_word
+        : position_t'(32'(due_phase) + FRAME_WORDS - 32'(frame_word));
   end
 
   always_comb begin
@@ -379,13 +409,17 @@ module fv_frame_sync #(
       h_position : assert (32'(u_sync.position_q) < FRAME_WORDS);
       h_frame_word : assert (32'(frame_word) < FRAME_WORDS);
       h_sync_word : assert (32'(sync_word_q) < FRAME_WORDS);
+      h_due_phase : assert (32'(due_phase_q) < FRAME_WORDS);
       h_sync_position : assert (!in_sync || sync_word == u_sync.position_q);
       h_sync_missed : assert (!in_sync || missed == u_sync.missed_q);
       h_cleared : assert (!(in_sync && cleared) || missed == '0);
       h_missed_below : assert (!in_sync || missed < loss_now);
       h_no_candidate_in_sync : assert (!in_sync || cand_seen == '0);
       h_presync : assert ((status.state == HBL_SYNC_PRESYNC) == (|cand_seen));
+      h_slip_load :
+      assert (!slip_load || (compat && cand_seen == 4'b0001 && u_sync.cand_q[0].hits == '0));
       if (SINGLE_PSYNC) begin
+        h_single_load : assert (!slip_load || slip_count == watch_offset);
         h_single_found : assert (in_sync || run == '0 || cand_seen[0]);
         h_single_sync :
         assert (!in_sync || (sel_offset == watch_offset
@@ -405,6 +439,12 @@ module fv_frame_sync #(
         h_empty : assert (u_sync.cand_q[i].valid || u_sync.cand_q[i] == '0);
         h_cand_position : assert (32'(u_sync.cand_q[i].position) < FRAME_WORDS);
         h_hits : assert (!u_sync.cand_q[i].valid || u_sync.cand_q[i].hits < confirm_now);
+        // the frame count holds in the word of a load whose slips pass W - 1
+        if (i == 0) begin : g_due
+          h_compat_due :
+          assert (!(compat && u_sync.cand_q[0].valid) || until_due_phase == (!(load_wrap && slip_load)
+              ? until_due : (32'(until_due) == FRAME_WORDS - 1) ? '0 : until_due + 1'b1));
+        end
         h_run :
         assert (!(u_sync.cand_q[i].valid && u_sync.cand_q[i].offset == watch_offset
             && until_due == until_watch)
@@ -434,6 +474,9 @@ module fv_frame_sync #(
 
   a_compat_one_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) compat |-> cand_seen[CANDIDATES-1:1] == '0);
+
+  a_compat_due :
+  assert property (@(posedge clk) disable iff (!rst_n) entering && compat |-> gain_due_q);
 
   a_gain_event :
   assert property (@(posedge clk) disable iff (!rst_n) events.sync_gained == entering);

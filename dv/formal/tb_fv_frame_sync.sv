@@ -56,6 +56,7 @@ module tb_fv_frame_sync #(
   // line plan, drawn once a frame
 
   int unsigned phase;
+  int unsigned slips;
   bit psync_present;
   int unsigned los_start;
   int unsigned los_words;
@@ -67,6 +68,7 @@ module tb_fv_frame_sync #(
   int unsigned frames_lost;
   int unsigned signals_lost;
   int unsigned misses;
+  int unsigned wrap_loads;
 
   int unsigned frames;
 
@@ -108,11 +110,26 @@ module tb_fv_frame_sync #(
   task automatic drive_word();
     logic [W-1:0] found;
     int unsigned picked;
+    logic [OFFSET_BITS-1:0] seen_offset;
+    int unsigned seen_phase;
+
+    // The slips of a load are taken as done in the next word, with slips
+    // counting them modulo W. A deserializer that meets the latency contract
+    // then shows the PSync at psync_offset - slips, one word early while
+    // slips is above psync_offset.
+    slip_offset = OFFSET_BITS'(slips);
+    if (u_fv.slip_load) begin
+      slips = (slips + 32'(u_fv.slip_count)) % W;
+    end
+    seen_offset = OFFSET_BITS'((W + 32'(psync_offset) - slips) % W);
+    seen_phase = 32'(psync_phase);
+    if (slips > 32'(psync_offset)) begin
+      seen_phase = (seen_phase + FRAME_WORDS - 1) % FRAME_WORDS;
+    end
 
     found = '0;
-    // in compatibility mode the PSync is taken as already slipped to offset 0
-    if (phase == 32'(psync_phase) && psync_present) begin
-      found[u_fv.compat?'0 : psync_offset] = 1'b1;
+    if (phase == seen_phase && psync_present) begin
+      found[seen_offset] = 1'b1;
     end
     if (!SINGLE_PSYNC && chance(FRAME_WORDS)) begin
       found[$urandom_range(W-1, 0)] = 1'b1;
@@ -138,7 +155,6 @@ module tb_fv_frame_sync #(
     next_sd = !(los_words != 0 && phase >= los_start && phase < los_start + los_words);
     next_flat = flat_words != 0 && phase >= flat_start && phase < flat_start + flat_words;
     word = {(W / 32) {$urandom()}};
-    slip_offset = OFFSET_BITS'($urandom());
   endtask
 
   // stimulus
@@ -150,6 +166,7 @@ module tb_fv_frame_sync #(
     psync_offset = chance(4) ? '0 : OFFSET_BITS'($urandom_range(W - 1, 0));
     psync_phase = POSITION_BITS'($urandom_range(FRAME_WORDS - 1, 0));
     phase = 0;
+    slips = 0;
     plan_frame();
     ctrl.compat = 1'b0;
     drive_word();
@@ -171,8 +188,8 @@ module tb_fv_frame_sync #(
 
     @(negedge clk);
     $display(
-        "tb_fv_frame_sync W=%0d: %0d frames, %0d gains, %0d frames lost, %0d signals lost, %0d misses",
-        W, FRAMES, gains, frames_lost, signals_lost, misses);
+        "tb_fv_frame_sync W=%0d: %0d frames, %0d gains, %0d frames lost, %0d signals lost, %0d misses, %0d loads past W - 1 slips",
+        W, FRAMES, gains, frames_lost, signals_lost, misses, wrap_loads);
     if (!covered()) begin
       $fatal(1, "the run did not reach every state change");
     end
@@ -188,11 +205,13 @@ module tb_fv_frame_sync #(
       frames_lost <= 0;
       signals_lost <= 0;
       misses <= 0;
+      wrap_loads <= 0;
     end else begin
       gains <= gains + 32'(u_fv.events.sync_gained);
       frames_lost <= frames_lost + 32'(u_fv.events.frame_lost);
       signals_lost <= signals_lost + 32'(u_fv.events.signal_lost);
       misses <= misses + 32'(u_fv.events.psync_missed);
+      wrap_loads <= wrap_loads + 32'(u_fv.slip_load && u_fv.load_wrap);
     end
   end
 
