@@ -417,7 +417,7 @@ module fv_frame_sync #(
       h_no_candidate_in_sync : assert (!in_sync || cand_seen == '0);
       h_presync : assert ((status.state == HBL_SYNC_PRESYNC) == (|cand_seen));
       h_slip_load :
-      assert (!slip_load || (compat && cand_seen == 4'b0001 && u_sync.cand_q[0].hits == '0));
+      assert (!slip_load || (compat && cand_seen == CANDIDATES'(1) && u_sync.cand_q[0].hits == '0));
       if (SINGLE_PSYNC) begin
         h_single_load : assert (!slip_load || slip_count == watch_offset);
         h_single_found : assert (in_sync || run == '0 || cand_seen[0]);

@@ -122,7 +122,7 @@ module tb_fv_frame_sync #(
       slips = (slips + 32'(u_fv.slip_count)) % W;
     end
     seen_offset = OFFSET_BITS'((W + 32'(psync_offset) - slips) % W);
-    seen_phase = 32'(psync_phase);
+    seen_phase  = 32'(psync_phase);
     if (slips > 32'(psync_offset)) begin
       seen_phase = (seen_phase + FRAME_WORDS - 1) % FRAME_WORDS;
     end
