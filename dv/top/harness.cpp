@@ -10,6 +10,7 @@
 #include <type_traits>
 
 #include "Vtb_top.h"
+#include "cover_points.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -397,6 +398,11 @@ Harness::Harness(int argc, char** argv) : core_(std::make_unique<HarnessCore>())
 
 Harness::~Harness() {
   if (core_ && core_->top) core_->top->final();
+  // a record that cannot be written is missed by the coverage step, which fails
+  if (core_) {
+    const std::string record = cover::record_path(core_->args);
+    if (!record.empty()) cover::write_record(record, core_->test);
+  }
 #if VM_COVERAGE
   if (core_ && core_->context) core_->context->coveragep()->write();
 #endif

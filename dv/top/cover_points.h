@@ -1,0 +1,24 @@
+#ifndef HBL_DV_TOP_COVER_POINTS_H
+#define HBL_DV_TOP_COVER_POINTS_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+// Counted cover points of the harness. A checker calls hit() where it has
+// seen the event, and the harness writes every bin with its count to the
+// record beside the run's coverage data (+verilator+coverage+file+NAME.dat
+// gives NAME.bins). A run without coverage data writes no record.
+namespace cover {
+
+void hit(const std::string& bin, uint64_t times = 1);
+uint64_t count(const std::string& bin);
+
+// path of the record for the run's arguments, empty when there is none
+std::string record_path(const std::vector<std::string>& args);
+// writes "bin count" lines after a header naming the test; false on error
+bool write_record(const std::string& path, const std::string& test);
+
+}  // namespace cover
+
+#endif
