@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "harness.h"
 #include "hbl_model.h"
 
@@ -249,6 +250,7 @@ class DsChecker {
   // received, or it is flagged and delivered as received.
   void check_codeword(const PredictedCodeword& cw) {
     ++codewords_checked_;
+    const unsigned failures_before = failures_;
     uint8_t word[kRsN];
     std::memcpy(word, dut_data_, kRsK);
     if (dut_flags_.uncorrectable) {
@@ -277,6 +279,7 @@ class DsChecker {
         fail_once("model delivers other data than was sent in codeword " + std::to_string(cw.cw_index));
       }
     }
+    if (line_ && failures_ == failures_before) cover_codeword(cw);
     if (dump_) {
       std::fprintf(dump_, "C %llu %u %d %u ", static_cast<unsigned long long>(cw.frame_seq), cw.cw_index,
                    dut_flags_.uncorrectable ? 1 : 0, dut_flags_.corrected);
@@ -285,6 +288,18 @@ class DsChecker {
       for (unsigned i = 0; i < kRsK; ++i) std::fprintf(dump_, "%02x", dut_data_[i]);
       std::fputc('\n', dump_);
     }
+  }
+
+  // symbol errors sent in the codeword, counted once it has been checked
+  void cover_codeword(const PredictedCodeword& cw) {
+    const TxFrame* frame = line_->frame_at(uint64_t(cw.frame_line_bit));
+    if (!frame || !frame->spec.decoys.empty()) return;
+    unsigned injected = 0;
+    for (const SymbolError& error : frame->spec.errors) injected += error.codeword == cw.cw_index;
+    if (injected == 0) cover::hit("ds.cw_errors_0");
+    else if (injected < kRsT) cover::hit("ds.cw_errors_1_15");
+    else if (injected == kRsT) cover::hit("ds.cw_errors_16");
+    else cover::hit("ds.cw_errors_17_up");
   }
 
   Harness& h_;
@@ -329,6 +344,7 @@ class DsBench {
       sd = word.sd;
       predictor.push(word);
       if (shadow) shadow->push(word);
+      cover_state();
     };
     h.on_line_cycle = [this](uint64_t cycle, const AxiBeat* beat, bool slip) {
       if (slip) {
@@ -346,6 +362,57 @@ class DsBench {
   ~DsBench() {
     h.rx_source = nullptr;
     h.on_line_cycle = nullptr;
+  }
+
+  // synchronizer transitions of the model, which the tests compare with
+  // SYNC_STATUS and the events
+  void cover_state() {
+    const unsigned state = predictor.state();
+    if (state == last_state_) return;
+    static const char* const names[3] = {"hunt", "presync", "sync"};
+    if (last_state_ < 3 && state < 3) {
+      std::string bin = std::string("ds.sync_") + names[last_state_] + "_to_" + names[state];
+      if (state == 0 && last_state_ == 2) bin += predictor.los() ? "_los" : "_lof";
+      cover::hit(bin);
+    }
+    last_state_ = state;
+  }
+
+  // HEC flips of the frames sent in each sync period, and the SFC sequence
+  // as the prediction sees it: wraparound, forward and backward jumps. A
+  // period runs from the frame that confirmed sync to the frame before the
+  // next period's candidate.
+  void cover_frames() {
+    const auto& frames = line.frames();
+    std::vector<size_t> starts;
+    for (const SyncRecord& record : predictor.syncs()) {
+      for (size_t i = 0; i < frames.size(); ++i)
+        if (int64_t(frames[i].line_bit) == record.line_bit) starts.push_back(i);
+    }
+    for (size_t period = 0; period < starts.size(); ++period) {
+      const size_t end = period + 1 < starts.size() ? starts[period + 1] - 1 : frames.size();
+      bool known = false;
+      uint64_t predicted = 0;
+      for (size_t i = starts[period]; i < end; ++i) {
+        const FrameSpec& spec = frames[i].spec;
+        const unsigned sfc_flips = unsigned(__builtin_popcountll(spec.sfc_flip));
+        const unsigned ponid_flips = unsigned(__builtin_popcountll(spec.ponid_flip));
+        if (sfc_flips <= 3) cover::hit("ds.hec_sfc_flips_" + std::to_string(sfc_flips));
+        if (ponid_flips <= 3) cover::hit("ds.hec_ponid_flips_" + std::to_string(ponid_flips));
+        if (sfc_flips < 3) {
+          const uint64_t sfc = spec.sfc & kFieldMask;
+          if (known && sfc != predicted) {
+            const uint64_t ahead = (sfc - predicted) & kFieldMask;
+            cover::hit(ahead < (kFieldMask >> 1) ? "ds.sfc_jump_forward" : "ds.sfc_jump_backward");
+          } else if (known && sfc == 0) {
+            cover::hit("ds.sfc_wrap");
+          }
+          known = true;
+          predicted = sfc;
+        }
+        predicted = (predicted + 1) & kFieldMask;
+      }
+    }
   }
 
   int width() const { return h.width(); }
@@ -440,6 +507,7 @@ class DsBench {
       h.fail("ds: STATS_STATUS " + std::to_string(stats) + ", model " + std::to_string(expected_stats));
     }
     expect_sync_status(0, -1, true, "after the final loss of signal");
+    if (!h.failed()) cover_frames();
   }
 
   void check_counters() {
@@ -502,6 +570,7 @@ class DsBench {
 
  private:
   bool compat_ = false;
+  unsigned last_state_ = 0;
   uint64_t last_slip_ = 0;
   unsigned slip_faults_ = 0;
 };

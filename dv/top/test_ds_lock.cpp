@@ -2,6 +2,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "ds_checker.h"
 #include "harness.h"
 
@@ -156,6 +157,13 @@ HBL_TEST(ds_psync_distance) {
   bench.run_to_word(bench.serdes.word_of(frames.back().line_bit) + 3000);
   bench.expect_syncs(expected);
   bench.finish();
+  // each distance was refused one flip above and accepted at it
+  if (!h.failed()) {
+    for (unsigned distance = 0; distance < kDistances; ++distance) {
+      cover::hit("ds.psync_dist_" + std::to_string(distance) + "_accepted");
+      cover::hit("ds.psync_dist_" + std::to_string(distance) + "_refused");
+    }
+  }
   bench.report("ds_psync_distance");
 }
 

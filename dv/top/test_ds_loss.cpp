@@ -3,6 +3,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "ds_checker.h"
 #include "harness.h"
 
@@ -167,5 +168,9 @@ HBL_TEST(ds_truncation) {
   bench.run_to_word(bench.serdes.word_of(frames.back().line_bit) + 2000);
   bench.expect_syncs(expected);
   bench.finish();
+  if (!h.failed()) {
+    for (const Cut& cut : plan)
+      if (!cut.psbd) cover::hit("ds.loss_w" + std::to_string(width) + "_cw_word_" + std::to_string(cut.position));
+  }
   bench.report("ds_truncation");
 }
