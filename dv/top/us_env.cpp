@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cinttypes>
 
+#include "cover_points.h"
+
 namespace us {
 
 namespace {
@@ -22,6 +24,29 @@ uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
   const unsigned shift = unsigned(base + int64_t(width) - 1 - hi);
   const uint64_t ones = count == 64 ? ~uint64_t(0) : ((uint64_t(1) << count) - 1);
   return ones << shift;
+}
+
+// cover points of a burst sent exactly: profile, short final codeword,
+// frame span, and in XG-PON the line cycle of the strobe period that holds
+// the first and the last bit
+void cover_burst(const UsBuild& build, const UsTiming& timing, const UsBurstPlan& plan) {
+  const UsGrant& grant = plan.grant;
+  cover::hit("us.profile_" + std::to_string(grant.profile));
+  if (grant.fec_on) {
+    const unsigned final_words = grant.length % kUsCodewordWords;
+    cover::hit(final_words == 0 ? std::string("us.fec_final_full") : "us.fec_final_" + std::to_string(final_words));
+  }
+  const uint64_t frame_bits = uint64_t(build.frame_words()) * kUsWordBits;
+  if (uint64_t(grant.start) * kUsWordBits + plan.bits > frame_bits) cover::hit("us.frame_span");
+  if (!build.xgspon) {
+    const int64_t quarter = int64_t(build.width / build.ratio());
+    const auto phase_of = [&](int64_t bit) {
+      const int64_t cycle = bit >= 0 ? bit / quarter : -((-bit + quarter - 1) / quarter);
+      return unsigned((cycle - int64_t(timing.strobe_phase())) & 3);
+    };
+    cover::hit("us.strobe_first_" + std::to_string(phase_of(plan.u0)));
+    cover::hit("us.strobe_last_" + std::to_string(phase_of(plan.u1)));
+  }
 }
 
 }  // namespace
@@ -129,6 +154,17 @@ void UsEnv::frame_arrived(FrameArrival& frame, uint64_t cycle) {
       break;
   }
   frame.epoch = epoch_;
+
+  // SFC sequence between consecutive frames in sync
+  if (frame.in_sync && !frames_.empty() && &frames_.back() != &frame) {
+    const FrameArrival& last = frames_.back();
+    if (last.in_sync && last.epoch == frame.epoch && last.index + 1 == frame.index) {
+      const uint64_t predicted = (last.sfc + 1) & kFieldMask;
+      const uint64_t ahead = (frame.sfc - predicted) & kFieldMask;
+      if (frame.sfc != predicted) cover::hit(ahead < (kFieldMask >> 1) ? "us.sfc_jump_forward" : "us.sfc_jump_backward");
+      else if (frame.sfc == 0) cover::hit("us.sfc_wrap");
+    }
+  }
 }
 
 void UsEnv::lose_sync(uint64_t edge) {
@@ -358,6 +394,9 @@ void UsEnv::set_enable(bool enable) {
 }
 
 void UsEnv::set_eq_delay(uint32_t value) {
+  if (us_eq_delay_stored(build_, value) != eq_delay_.latest() && !(pending_.empty() && bursts_.empty())) {
+    cover::hit("us.eqd_change_pending");
+  }
   UsRegisterWrite record;
   record.start_edge = h.line_cycle();
   write(kRegEqDelay, value);
@@ -725,6 +764,8 @@ void UsEnv::handle_response(const LineOutputs& out) {
       if (response.length_mismatch) faults += " length_mismatch 1";
       if (!faults.empty()) {
         fail("FLUSHED verdict at edge " + std::to_string(edge) + " for " + head.grant.text() + ":" + faults);
+      } else {
+        cover::hit(std::string("us.verdict_FLUSHED_fec_") + (head.grant.fec_on ? "on" : "off"));
       }
       verdict_log_.push_back({head.grant, edge, response.status});
       ++stats_.flushed;
@@ -762,6 +803,10 @@ void UsEnv::handle_response(const LineOutputs& out) {
            std::to_string(expected.plan.u0) + "; " + std::to_string(scheduler_.open_windows(expected.edge)) +
            " windows open at the expected edge, " + std::to_string(scheduler_.open_windows(edge)) + " at this one, " +
            std::to_string(scheduler_.awaiting_outcome()) + " outcomes due)");
+    }
+    if (faults.empty()) {
+      cover::hit(std::string("us.verdict_") + us_status_name(response.status) + "_fec_" +
+                 (head.grant.fec_on ? "on" : "off"));
     }
     verdict_log_.push_back({head.grant, edge, response.status});
     scheduler_.commit(expected);
@@ -841,6 +886,7 @@ void UsEnv::handle_response(const LineOutputs& out) {
               std::to_string(burst.packet.size()) + " words";
   }
   if (!faults.empty()) fail("outcome for " + grant.text() + ":" + faults);
+  else cover::hit(std::string("us.outcome_") + us_status_name(response.status));
   if (response.status == UsStatus::kSent) ++stats_.sent;
   if (response.status == UsStatus::kUnderrun) ++stats_.underrun;
   if (response.status == UsStatus::kAbandoned) ++stats_.abandoned;
@@ -898,7 +944,10 @@ void UsEnv::finalize_window(Burst& burst) {
            std::to_string(burst.payload.first_zeroed) + ")");
     }
   }
-  if (!burst.data_faults && !burst.en_faults && !cut) ++stats_.bursts_exact;
+  if (!burst.data_faults && !burst.en_faults && !cut) {
+    ++stats_.bursts_exact;
+    cover_burst(build_, scheduler_.timing(), plan);
+  }
   if (dump_ && !cut) dump_burst(burst);
 }
 
@@ -941,6 +990,7 @@ void UsEnv::check_transmit(const LineOutputs& out) {
   const int64_t top = base + int64_t(width) - 1;
   uint64_t en_expected = 0;
   uint64_t data_allowed = 0;
+  unsigned bursts_shown = 0;
   for (size_t i = first_open_; i < bursts_.size(); ++i) {
     Burst& burst = bursts_[i];
     const UsBurstPlan& plan = burst.verdict.plan;
@@ -967,6 +1017,7 @@ void UsEnv::check_transmit(const LineOutputs& out) {
     }
     en_expected |= en_mask;
     data_allowed |= data_mask;
+    bursts_shown += en_mask != 0;
     if (data_mask) {
       const int64_t lo = std::max(base, plan.u0);
       const int64_t hi = std::min(top, plan.u1);
@@ -983,6 +1034,8 @@ void UsEnv::check_transmit(const LineOutputs& out) {
            std::to_string(top) + "): tx_en " + hex(out.tx_en) + " expected " + hex(en_expected) + ", tx_data " +
            hex(out.tx_data) + " outside the burst bits " + hex(out.tx_data & ~data_allowed));
     }
+  } else if (bursts_shown >= 2) {
+    cover::hit("us.two_bursts_one_word");
   }
 }
 
