@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "harness.h"
 #include "regs_model.h"
 
@@ -565,6 +566,7 @@ HBL_TEST(reset_mid_traffic) {
     const uint64_t completed = tracker.frames_completed();
     h.run_line_cycles(frame_words + frame_words / 2);
     if (tracker.frames_completed() <= completed) h.fail(where + ": no whole frame after re-lock");
+    if (!h.failed()) cover::hit("reset.line_mid_traffic");
 
     // an APB reset leaves the line running
     h.run_line_cycles(h.random_below(frame_words));
@@ -582,5 +584,6 @@ HBL_TEST(reset_mid_traffic) {
     if (tracker.frames_completed() <= before || tracker.beats() == beats)
       h.fail(where + ": delivery stopped across the APB reset");
     if (tracker.frames_truncated() != 0) h.fail(where + ": truncated frame with a steady line");
+    if (!h.failed()) cover::hit("reset.apb_mid_traffic");
   }
 }

@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "harness.h"
 #include "tod_model.h"
 #include "tod_regs.h"
@@ -503,7 +504,8 @@ class TodBench {
   void expect_capture(const char* outcome, const std::string& where) {
     const CaptureRead r = read_capture(where);
     const std::string text = where + " (" + outcome + ")";
-    if (model.filter([&](const Account& a) { return flags_match(a, r); }) == 0) {
+    const bool flags_known = model.filter([&](const Account& a) { return flags_match(a, r); }) != 0;
+    if (!flags_known) {
       fail_limited(text + ": " + describe(r) + "; model: " + model.describe());
     } else if (r.status & kCapDone) {
       const size_t matches = model.filter([&](const Account& a) { return time_match(a, r); });
@@ -512,8 +514,10 @@ class TodBench {
                      sync.last_compared() + ", " + increments_off(r) + "); model: " + model.describe());
       else if (matches != 1)
         fail_limited(text + ": captured time equals " + std::to_string(matches) + " accounts");
-      else
+      else {
         captures_checked++;
+        cover::hit("tod.capture_done");
+      }
     }
     const std::string expected = outcome;
     const bool want_done = expected == "done", want_missed = expected == "missed";
@@ -521,6 +525,8 @@ class TodBench {
     if (bool(r.status & kCapDone) != want_done || bool(r.status & kCapMissed) != want_missed ||
         bool(r.status & kCapArmed) != want_armed)
       fail_limited(text + ": stimulus meant " + expected + ", status reads " + hex(r.status));
+    else if (want_missed && flags_known)
+      cover::hit("tod.capture_missed");
     if (r.raised) {
       write(kRegIrqStatus, kEvTodCapture, where);
       model.clear_raised();
