@@ -96,6 +96,37 @@ module tb_hec_decoder;
     #1 in_valid = 1'b0;
   end
 
+  // cover points: bit errors in each checked code, by class
+
+  function automatic logic [63:0] hec_structure(logic [FIELD_BITS-1:0] field);
+    logic [11:0] remainder;
+    logic feedback;
+    logic [63:0] structure;
+    remainder = '0;
+    for (int i = FIELD_BITS - 1; i >= 0; i--) begin
+      feedback  = field[i] ^ remainder[11];
+      remainder = {remainder[10:0], 1'b0};
+      if (feedback) remainder ^= 12'h539;
+    end
+    structure = {field, remainder, 1'b0};
+    structure[0] = ^structure;
+    return structure;
+  endfunction
+
+  int unsigned cover_flips;
+
+  covergroup cg_hec_flips;
+    cp_flips: coverpoint cover_flips {
+      bins flips_0 = {0};
+      bins flips_1 = {1};
+      bins flips_2 = {2};
+      bins flips_3 = {3};
+      bins flips_4 = {4};
+    }
+  endgroup
+
+  cg_hec_flips hec_flips = new;
+
   // checker
 
   initial
@@ -111,6 +142,8 @@ module tb_hec_decoder;
         index = expected_queue.pop_front();
         kind  = vector_mem[index][63:60];
         field = vector_mem[index][FIELD_BITS-1:0];
+        cover_flips = $countones(vector_mem[index][127:64] ^ hec_structure(field));
+        hec_flips.sample();
         if (out_tag != TAG_BITS'(index)) begin
           $fatal(1, "vector %0d: tag %0h", index, out_tag);
         end

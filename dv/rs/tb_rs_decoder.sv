@@ -369,6 +369,21 @@ module tb_rs_decoder #(
     end
   endtask
 
+  // cover points: symbol errors of each complete codeword checked
+
+  int cover_errors;
+
+  covergroup cg_rs_errors;
+    cp_errors: coverpoint cover_errors {
+      bins errors_0 = {0};
+      bins errors_1_15 = {[1 : 15]};
+      bins errors_16 = {16};
+      bins errors_17_up = {[17 : $]};
+    }
+  endgroup
+
+  cg_rs_errors rs_errors = new;
+
   task automatic check_codeword();
     int base;
     int kind;
@@ -455,6 +470,10 @@ module tb_rs_decoder #(
       $display("case %0d: over 16 errors decoded to another codeword (%0d symbols), accepted",
                current.case_id, cw_status.corrected);
     end
+
+    // the vectors give the count of a correctable codeword only
+    cover_errors = kind == KIND_EXACT && !expected_uncorrectable ? expected_symbols : 17;
+    rs_errors.sample();
   endtask
 
   task automatic finish_test();
