@@ -138,6 +138,34 @@ module tb_psbd_chain #(
 
   // stimulus and frame model
 
+  // cover points of each frame whose PSBd arrives whole: HEC flips on the
+  // SFC and the PON-ID, and the SFC against the prediction
+
+  typedef enum int {
+    SFC_NO_PREDICTION,
+    SFC_AS_PREDICTED,
+    SFC_WRAP,
+    SFC_JUMP_FORWARD,
+    SFC_JUMP_BACKWARD,
+    SFC_DISCARDED
+  } sfc_kind_e;
+
+  int cover_sfc_flips;
+  int cover_ponid_flips;
+  sfc_kind_e cover_sfc_kind;
+
+  covergroup cg_psbd_frames;
+    cp_sfc_flips: coverpoint cover_sfc_flips {bins flips[] = {[0 : 3]};}
+    cp_ponid_flips: coverpoint cover_ponid_flips {bins flips[] = {[0 : 3]};}
+    cp_sfc_kind: coverpoint cover_sfc_kind {
+      bins wrap = {SFC_WRAP};
+      bins jump_forward = {SFC_JUMP_FORWARD};
+      bins jump_backward = {SFC_JUMP_BACKWARD};
+    }
+  endgroup
+
+  cg_psbd_frames psbd_frames = new;
+
   initial begin
     logic [50:0] sfc;
     logic [50:0] ponid;
@@ -208,6 +236,14 @@ module tb_psbd_chain #(
         r.ponid = ponid;
         r.ponid_ok = pon_flips < 3;
         r.jump = ok && prediction_valid && (sfc != prediction);
+        cover_sfc_flips = sfc_flips;
+        cover_ponid_flips = pon_flips;
+        if (!ok) cover_sfc_kind = SFC_DISCARDED;
+        else if (!prediction_valid) cover_sfc_kind = SFC_NO_PREDICTION;
+        else if (!r.jump) cover_sfc_kind = sfc == '0 ? SFC_WRAP : SFC_AS_PREDICTED;
+        else if (51'(sfc - prediction) < 51'(1) << 50) cover_sfc_kind = SFC_JUMP_FORWARD;
+        else cover_sfc_kind = SFC_JUMP_BACKWARD;
+        psbd_frames.sample();
         if (ok) begin
           prediction = sfc + 1'b1;
           prediction_valid = 1'b1;

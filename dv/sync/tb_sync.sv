@@ -100,6 +100,50 @@ module tb_sync #(
       .events     (events)
   );
 
+  // cover points: state transitions, a loss from sync split by its cause
+
+  typedef enum int {
+    HUNT_TO_PRESYNC,
+    PRESYNC_TO_SYNC,
+    PRESYNC_TO_HUNT,
+    SYNC_TO_HUNT_LOF,
+    SYNC_TO_HUNT_LOS,
+    OTHER_TRANSITION
+  } transition_e;
+
+  transition_e cover_transition;
+  hbl_sync_state_e cover_state;
+
+  covergroup cg_sync_transitions;
+    cp_transition: coverpoint cover_transition {
+      bins hunt_to_presync = {HUNT_TO_PRESYNC};
+      bins presync_to_sync = {PRESYNC_TO_SYNC};
+      bins presync_to_hunt = {PRESYNC_TO_HUNT};
+      bins sync_to_hunt_lof = {SYNC_TO_HUNT_LOF};
+      bins sync_to_hunt_los = {SYNC_TO_HUNT_LOS};
+      bins other = {OTHER_TRANSITION};
+    }
+  endgroup
+
+  cg_sync_transitions sync_transitions = new;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cover_state <= HBL_SYNC_HUNT;
+    end else if (status.state != cover_state) begin
+      case ({cover_state, status.state})
+        {HBL_SYNC_HUNT, HBL_SYNC_PRESYNC} : cover_transition = HUNT_TO_PRESYNC;
+        {HBL_SYNC_PRESYNC, HBL_SYNC_SYNC} : cover_transition = PRESYNC_TO_SYNC;
+        {HBL_SYNC_PRESYNC, HBL_SYNC_HUNT} : cover_transition = PRESYNC_TO_HUNT;
+        {HBL_SYNC_SYNC, HBL_SYNC_HUNT} :
+        cover_transition = events.signal_lost || status.los ? SYNC_TO_HUNT_LOS : SYNC_TO_HUNT_LOF;
+        default: cover_transition = OTHER_TRANSITION;
+      endcase
+      sync_transitions.sample();
+      cover_state <= status.state;
+    end
+  end
+
   // frame content: two frame buffers, PSync errors and decoys planned per frame
 
   logic [W-1:0] frame_buf[2][WPF];
