@@ -254,6 +254,20 @@ module tb_ds_delivery #(
 
   // timing 0 draws from the decoder's latency range, 1 takes its earliest
   // time and 2 the cycle of the word that must carry TLAST
+  // cover points: the word of its codeword at which a delivered frame loses
+  // the signal, numbered from 0 at W = 64 and from 100 at W = 32
+
+  int cover_loss_word;
+
+  covergroup cg_ds_loss_words;
+    cp_word: coverpoint cover_loss_word {
+      bins w64_word[] = {[0 : 30]};
+      bins w32_word[] = {[100 : 161]};
+    }
+  endgroup
+
+  cg_ds_loss_words loss_words = new;
+
   function automatic int place_loss(input int start, input int floor_time, input int lost_cw,
                                     input int lost_word, input int timing);
     hbl_ds_loss_t lost;
@@ -374,7 +388,11 @@ module tb_ds_delivery #(
     if (lost) begin
       loss_time =
           place_loss(start, info_late ? earliest_info : info_time, lost_cw, lost_word, timing);
-      if (!discard && lost_cw > 0) cover_lost_word[lost_word]++;
+      if (!discard && lost_cw > 0) begin
+        cover_lost_word[lost_word]++;
+        cover_loss_word = W == 32 ? 100 + lost_word : lost_word;
+        loss_words.sample();
+      end
       if (info_late && loss_time + 1 < start - 1) begin
         info_at.delete(info_time);
         info_time = loss_time + 1 + int'($urandom_range(0, 4));
