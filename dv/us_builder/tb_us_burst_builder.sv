@@ -670,6 +670,36 @@ module tb_us_burst_builder #(
     return (taken_log.size() > 0) ? taken_log[0].t : tau(edge_count);
   endfunction
 
+  // cover points of each checked burst: final codeword words (58 for a full
+  // one), profile, and in XG-PON the line cycle of the strobe period that
+  // holds the first and the last bit
+
+  int cover_final_words;
+  int cover_profile;
+  int cover_first_cycle;
+  int cover_last_cycle;
+
+  covergroup cg_us_builder_bursts;
+    cp_final_words: coverpoint cover_final_words {bins words[] = {[0 : CW_WORDS]};}
+    cp_profile: coverpoint cover_profile {bins profile[] = {[0 : PROFILES - 1]};}
+    cp_first_cycle: coverpoint cover_first_cycle {bins cycle[] = {[0 : 3]};}
+    cp_last_cycle: coverpoint cover_last_cycle {bins cycle[] = {[0 : 3]};}
+  endgroup
+
+  cg_us_builder_bursts us_builder_bursts = new;
+
+  function automatic int strobe_cycle(longint t);
+    return int'(((t - origin) / STEP - longint'(phase)) & 3);
+  endfunction
+
+  function automatic void cover_burst(burst_c b);
+    cover_final_words = !b.fec ? -1 : (b.length % CW_WORDS == 0 ? CW_WORDS : b.length % CW_WORDS);
+    cover_profile = b.profile;
+    cover_first_cycle = R == 1 ? -1 : strobe_cycle(b.u0);
+    cover_last_cycle = R == 1 ? -1 : strobe_cycle(b.u1);
+    us_builder_bursts.sample();
+  endfunction
+
   // outcome check
 
   hbl_us_outcome_t outcome_log  [$];
@@ -698,6 +728,7 @@ module tb_us_burst_builder #(
                  outcome_edges[0]);
         errors++;
       end
+      if (want == HBL_GRANT_SENT) cover_burst(b);
       case (want)
         HBL_GRANT_SENT:     count_sent++;
         HBL_GRANT_UNDERRUN: count_underrun++;
