@@ -5,8 +5,11 @@ COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= 3
 # The counters placed in functions count as side effects where a function is
 # called in a case item, which is harmless, so that warning is off.
-COVERAGE_FLAGS ?= --coverage-line -Wno-SIDEEFFECT
+COVERAGE_FLAGS ?= --coverage-line --coverage-user -Wno-SIDEEFFECT
 VERILATOR_COVERAGE ?= verilator_coverage
+# cover-point bins, and which of them the run must hit (ci or full)
+COVER_BINS ?= dv/cover_points.list
+COVER_SCOPE ?= ci
 
 # OUT comes from the command line here, as the includer sets its default later
 COVERAGE_RESULT := $(or $(OUT),build)/coverage.result
@@ -40,7 +43,8 @@ endif
 $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 	@mkdir -p $(@D)
 	@if $(PYTHON) dv/coverage_summary.py --min $(COVERAGE_MIN) --tool $(VERILATOR_COVERAGE) \
-	  --since $(coverage_dir)/start $(coverage_dir) $(coverage_dir)/data $(coverage_ids) \
+	  --since $(coverage_dir)/start --bins $(COVER_BINS) --scope $(COVER_SCOPE) \
+	  $(coverage_dir) $(coverage_dir)/data $(coverage_ids) \
 	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict coverage ($$(tail -n 1 $(basename $@).log), see $(basename $@).log)" > $@
 
@@ -49,7 +53,7 @@ $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 coverage:
 	@mkdir -p $(COVERAGE_OUT)
 	@env -u MAKEFLAGS -u MAKELEVEL $(MAKE) $(COVERAGE_OUT)/coverage.result \
-	  OUT=$(COVERAGE_OUT) JOBS=$(COVERAGE_JOBS) ONLY='$(coverage_ids)' COVERAGE=1 \
+	  OUT=$(COVERAGE_OUT) JOBS=$(COVERAGE_JOBS) ONLY='$(coverage_ids)' COVERAGE=1 COVER_SCOPE=full \
 	  TEST_LIST=$(TEST_LIST)
 	@cat $(COVERAGE_OUT)/coverage/summary.txt 2>/dev/null || cat $(COVERAGE_OUT)/coverage.log
 	@echo "annotated sources: $(abspath $(COVERAGE_OUT))/coverage/annotated"

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the Verilator coverage data of a run.
+"""Line, branch and cover-point coverage from the Verilator data of a run.
 
 usage: coverage_summary.py [--min PERCENT] [--tool VERILATOR_COVERAGE]
-                           [--since FILE] OUTDIR DATADIR ID...
+                           [--since FILE] [--bins LIST --scope SCOPE]
+                           OUTDIR DATADIR ID...
 
 Each ID is a test id (NAME.verilator) whose data DATADIR/ID.dat must exist,
 and with --since be newer than FILE, which the caller touches before the runs
@@ -13,6 +14,14 @@ OUTDIR/summary.txt and printed. The last line printed holds the totals. The
 exit status is 0 only when every data file was there and fresh, the tools
 ran, every line of the merged file was understood, and lines and branches of
 rtl/ each reach the minimum.
+
+With --bins, the cover points are counted too. LIST names every bin with
+its scope (ci: the CI coverage set must hit it, full: the whole list must).
+A bin is hit by a covergroup of a unit testbench (from the merged data) or
+by a count in DATADIR/ID.bins, which every top-level test of the test list
+($TEST_LIST) writes beside its data. A missing or stale record, a line of a
+record or of LIST not understood, or a bin of SCOPE or a wider one without
+a hit fails the run, and the bin is named.
 """
 
 import argparse
@@ -24,6 +33,10 @@ import sys
 
 RTL_PREFIX = "rtl/"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+BIN_LINE = re.compile(r"^([A-Za-z0-9_.\[\]]+)\s+(\d+)$")
+LIST_LINE = re.compile(r"^([A-Za-z0-9_.\[\]]+)\s+(ci|full)$")
+# a bin of scope ci is needed by both scopes, one of scope full by full only
+SCOPES = {"ci": ("ci",), "full": ("ci", "full")}
 
 
 class CoverageError(Exception):
@@ -90,8 +103,9 @@ def check_data(data_dir, ids, since):
     return files, problems
 
 
-def read_points(merged, rtl_data):
-    # every record of every instance, summed per source point
+def read_points(merged, rtl_data, groups=None):
+    # every record of every instance, summed per source point; covergroup
+    # bins of the testbenches go to groups, by name
     counts = collections.defaultdict(int)
     point_fields = {}
     with open(merged, encoding="utf-8") as source, open(rtl_data, "w", encoding="utf-8") as rtl:
@@ -109,6 +123,10 @@ def read_points(merged, rtl_data):
             for name in ("f", "l", "t"):
                 if name not in fields:
                     raise CoverageError(f"{merged}:{number}: point without field {name}")
+            if fields["t"] == "covergroup" and groups is not None:
+                if "h" not in fields:
+                    raise CoverageError(f"{merged}:{number}: covergroup bin without a name")
+                groups[fields["h"]] += int(record.group(2))
             if not fields["f"].startswith(RTL_PREFIX):
                 continue
             rtl.write(text + "\n")
@@ -164,11 +182,99 @@ def summarize(counts, point_fields):
     return out, totals
 
 
+def read_bin_list(path):
+    bins = {}
+    with open(path, encoding="utf-8") as source:
+        for number, text in enumerate(source, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            line = LIST_LINE.match(text)
+            if not line:
+                raise CoverageError(f"{path}:{number}: line not understood")
+            if line.group(1) in bins:
+                raise CoverageError(f"{path}:{number}: bin {line.group(1)} listed twice")
+            bins[line.group(1)] = line.group(2)
+    if not bins:
+        raise CoverageError(f"{path}: no bins listed")
+    return bins
+
+
+def top_level_tests(test_list):
+    names = set()
+    with open(test_list, encoding="utf-8") as source:
+        for text in source:
+            words = text.split()
+            if len(words) >= 2 and not words[0].startswith("#") and words[1] == "top":
+                names.add(words[0])
+    return names
+
+
+def read_bin_records(data_dir, ids, since, test_list):
+    # (counts, problems); a top-level run without a fresh record is a problem
+    counts = collections.defaultdict(int)
+    problems = []
+    top = top_level_tests(test_list)
+    start = os.path.getmtime(since) if since else None
+    for test_id in ids:
+        name, _, runner = test_id.rpartition(".")
+        if runner != "verilator" or name not in top:
+            continue
+        path = os.path.join(data_dir, f"{test_id}.bins")
+        if not os.path.isfile(path):
+            problems.append(f"{test_id}: no cover-point record ({path} missing)")
+            continue
+        if start is not None and os.path.getmtime(path) < start:
+            problems.append(f"{test_id}: cover-point record older than the run")
+            continue
+        with open(path, encoding="utf-8") as source:
+            for number, text in enumerate(source, 1):
+                text = text.strip()
+                if not text or text.startswith("#"):
+                    continue
+                line = BIN_LINE.match(text)
+                if not line:
+                    raise CoverageError(f"{path}:{number}: line not understood")
+                counts[line.group(1)] += int(line.group(2))
+    return counts, problems
+
+
+def natural(name):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
+
+
+def summarize_bins(listed, counts, scope):
+    # (lines, figure, missing bins of the scope)
+    out = [f"cover points, scope {scope} (bin, scope, hits):"]
+    missing = []
+    needed = SCOPES[scope]
+    hit = 0
+    for name in sorted(listed, key=natural):
+        count = counts.get(name, 0)
+        out.append(f"  {name:40} {listed[name]:4} {count}")
+        if listed[name] in needed:
+            if count:
+                hit += 1
+            else:
+                missing.append(name)
+    extra = sorted((name for name in counts if name not in listed), key=natural)
+    if extra:
+        out.append("counted but not in the list (not checked):")
+        out.extend(f"  {name:40} {counts[name]}" for name in extra)
+    total = sum(1 for name in listed if listed[name] in needed)
+    if missing:
+        out.append("bins without a hit:")
+        out.extend(f"  {name}" for name in missing)
+    return out, f"cover points {hit}/{total}", missing
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--min", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--since", help="file touched before the runs started")
+    parser.add_argument("--bins", help="list of the cover-point bins and their scopes")
+    parser.add_argument("--scope", choices=sorted(SCOPES), default="ci")
     parser.add_argument("outdir")
     parser.add_argument("data_dir")
     parser.add_argument("ids", nargs="*")
@@ -177,11 +283,14 @@ def main():
     os.makedirs(args.outdir, exist_ok=True)
     merged = os.path.join(args.outdir, "merged.dat")
     rtl_data = os.path.join(args.outdir, "rtl.dat")
-    for stale in (merged, rtl_data, os.path.join(args.outdir, "summary.txt")):
+    bins_out = os.path.join(args.outdir, "cover_points.txt")
+    for stale in (merged, rtl_data, os.path.join(args.outdir, "summary.txt"), bins_out):
         if os.path.exists(stale):
             os.remove(stale)
 
     problems = []
+    groups = collections.defaultdict(int)
+    bin_lines, bin_figure, bins_missing = [], None, []
     try:
         if not args.ids:
             raise CoverageError("no Verilator test selected")
@@ -189,8 +298,16 @@ def main():
         if not files:
             raise CoverageError("no coverage data to merge")
         run_tool([args.tool, "--write", merged] + files)
-        counts, point_fields = read_points(merged, rtl_data)
+        counts, point_fields = read_points(merged, rtl_data, groups)
         out, totals = summarize(counts, point_fields)
+        if args.bins:
+            listed = read_bin_list(args.bins)
+            test_list = os.environ.get("TEST_LIST", "dv/tests.list")
+            bin_counts, bin_problems = read_bin_records(args.data_dir, args.ids, args.since, test_list)
+            problems.extend(bin_problems)
+            for name, count in groups.items():
+                bin_counts[name] += count
+            bin_lines, bin_figure, bins_missing = summarize_bins(listed, bin_counts, args.scope)
         run_tool(
             [
                 args.tool,
@@ -210,6 +327,11 @@ def main():
         print("coverage not measured")
         return 1
 
+    if bin_lines:
+        with open(bins_out, "w", encoding="utf-8") as record:
+            record.write("\n".join(bin_lines) + "\n")
+        out.append("")
+        out.extend(bin_lines)
     out.append("")
     out.append(f"merged {len(files)} of {len(args.ids)} runs")
     out.extend(f"error: {problem}" for problem in problems)
@@ -229,8 +351,13 @@ def main():
         figures.append(f"{label} {value:.1f} % ({hit}/{total})")
         if value < args.min:
             short.append(f"{label} below {args.min:g} %")
+    if bin_figure:
+        figures.append(bin_figure)
+        if bins_missing:
+            short.append(f"{len(bins_missing)} bins without a hit ({', '.join(bins_missing[:6])}"
+                         f"{', ...' if len(bins_missing) > 6 else ''})")
     if problems:
-        short.append(f"{len(problems)} runs without fresh data")
+        short.append(f"{len(problems)} runs without fresh data or cover-point record")
     print(", ".join(figures) + (f"; {', '.join(short)}" if short else f", at least {args.min:g} %"))
     return 1 if short else 0
 
