@@ -49,8 +49,8 @@ Downstream cover points
        ``rx_sd`` and from a transition-free run, relock
      - ``ds_lof_los``
    * - SFC and PON-ID with 0 to 3 flipped bits, SFC wraparound and jump, no
-       jump after a discarded frame (DR-6)
-     - ``ds_psbd``, ``hec``, ``psbd_w32``, ``psbd_w64``
+       jump after a discarded frame (DR-6), a backward jump
+     - ``ds_psbd``, ``ds_sfc_backward``, ``hec``, ``psbd_w32``, ``psbd_w64``
    * - 16 symbol errors in every codeword of 20 frames, delivered complete
      - ``ds_throughput``
    * - 17 to 32 errors, flagged and unaltered, counters through snapshots
@@ -250,11 +250,98 @@ Line and branch coverage of ``rtl/`` is measured by Verilator
 ``make ci`` runs every unit testbench and the top-level tests named in
 ``dv/tests_coverage.list`` a second time with it, in the folder
 ``build/cov``, and the record ``coverage.result`` merges their data and
-passes when lines and branches of ``rtl/`` each reach 90 %. A run without
+passes when lines and branches of ``rtl/`` each reach 90 % and every
+cover-point bin of its scope has a hit (below). A run without
 data, or with data older than the run, fails the record. ``make test
 COVERAGE=1`` builds every Verilator run of the list with coverage instead,
 and ``make coverage`` does that in its own folder and leaves annotated
 sources there. The simulator measures no coverage.
+
+Counted cover points
+~~~~~~~~~~~~~~~~~~~~
+
+The cover points of the tables above that the coverage step counts are
+named bins, listed in ``dv/cover_points.list`` with their scope. A bin of
+scope ``ci`` must be hit by the CI coverage set, and one of scope ``full``
+by the whole list (``make coverage``). The unit testbenches count with
+covergroups, which Verilator records with the line data
+(``--coverage-user``). The harness counts in ``dv/top/cover_points.cpp``,
+called by its checkers once an event has been checked, and every harness run
+with coverage writes its counts to ``NAME.bins`` beside its data. The
+coverage record fails when a top-level run has no fresh record, a line of a
+record or of the list is not understood, or a bin of its scope has no hit,
+and it names the bin. Bins counted but not listed are printed and not
+checked. ``UsEnv`` also counts the SFC sequence of the frames in sync
+(``us.sfc_*``), which is printed and not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Counted in
+   * - HEC with 0 to 3 flipped bits on the SFC and on the PON-ID
+     - ``ds.hec_sfc_flips_*``, ``ds.hec_ponid_flips_*``,
+       ``cg_psbd_frames``, ``cg_hec_flips`` (0 to 4 bits)
+     - ``DsBench`` over the frames of each sync period of a passing run,
+       ``tb_psbd_chain``, ``tb_hec_decoder``
+   * - PSync distance 0 to 4, accepted at the distance and refused at one
+       more
+     - ``ds.psync_dist_*_accepted``, ``ds.psync_dist_*_refused``
+     - ``ds_psync_distance``, once its sync points have been checked
+   * - codewords with 0, 1 to 15, 16 and 17 or more symbol errors
+     - ``ds.cw_errors_*``, ``cg_rs_errors``
+     - ``DsChecker`` for each codeword checked, ``tb_rs_decoder``
+   * - synchronizer transitions: hunt to pre-sync, pre-sync to sync,
+       pre-sync to hunt, sync to hunt by loss of frame and by loss of signal
+     - ``ds.sync_*``, ``cg_sync_transitions``
+     - ``DsBench`` from the model's state, which the tests compare with
+       ``SYNC_STATUS`` and the events, ``tb_sync`` from the unit's status
+   * - SFC wraparound, forward and backward jumps
+     - ``ds.sfc_*``, ``cg_psbd_frames``
+     - ``DsBench``, ``tb_psbd_chain``
+   * - signal loss at each word of a codeword
+     - ``ds.loss_w64_cw_word_*``, ``ds.loss_w32_cw_word_*``,
+       ``cg_ds_loss_words``
+     - ``ds_truncation`` once checked, ``tb_ds_delivery``
+   * - every grant verdict with FEC on and off
+     - ``us.verdict_*_fec_on``, ``us.verdict_*_fec_off``
+     - ``UsEnv`` for each verdict that matches the model
+   * - each outcome kind
+     - ``us.outcome_*``
+     - ``UsEnv`` for each outcome that matches the model
+   * - profiles 0 to the build's count, short final codewords of 1 to 57
+       words and a full one, XG-PON strobe cycle at the first and last bit
+     - ``us.profile_*``, ``us.fec_final_*``, ``us.strobe_first_*``,
+       ``us.strobe_last_*``, ``cg_us_builder_bursts``
+     - ``UsEnv`` for each burst sent exact to the bit, ``tb_us_burst_builder``
+       for each burst sent
+   * - a grant spanning a downstream frame boundary
+     - ``us.frame_span``
+     - ``UsEnv`` for each burst sent exact to the bit
+   * - an equalization-delay change with grants pending
+     - ``us.eqd_change_pending``
+     - ``UsEnv`` at the ``EQ_DELAY`` write
+   * - two bursts in one transmit word
+     - ``us.two_bursts_one_word``
+     - ``UsEnv`` for each transmit word that matches the model
+   * - time-of-day capture done and missed
+     - ``tod.capture_done``, ``tod.capture_missed``
+     - the time-of-day bench when the status matches the model
+   * - each reset alone in mid-traffic
+     - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``
+     - ``reset_mid_traffic`` once each round has been checked
+
+The strobe cycle of a bit is the line cycle of the four-cycle strobe period
+in which the bit would leave if the gearbox took one word a cycle, counted
+from the strobe phase.
+
+Three bins are counted more narrowly than their row. The synchronizer
+bench never drops a candidate in pre-sync, so pre-sync to hunt is counted by
+the harness alone (``ds.sync_presync_to_hunt``). The harness counts codewords with 1 to
+15 and with 17 or more errors in ``ds_uncorrectable``, which is not in the
+CI set, so those two bins have scope ``full`` and the CI set counts them in
+the RS decoder bench.
 
 Lines that no test can reach are excluded in the RTL between
 ``verilator coverage_off`` and ``verilator coverage_on`` pragmas, under a
