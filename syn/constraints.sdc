@@ -13,12 +13,6 @@ create_clock -name pclk -period $apb_period [get_ports pclk]
 set_clock_uncertainty -setup 50 [get_clocks {clk_line pclk}]
 set_clock_uncertainty -hold 20 [get_clocks {clk_line pclk}]
 
-# the two domains meet only through synchronizers, the register handshake and
-# the clock-stop force. The force is set from pclk and gates tx_en with no line
-# clock edge, because the line clock has stopped when it matters. These groups
-# leave that path untimed, so it needs no exception of its own.
-set_clock_groups -asynchronous -group [get_clocks clk_line] -group [get_clocks pclk]
-
 # port budgets
 
 set line_in_max [expr {0.25 * $line_period}]
@@ -51,11 +45,43 @@ set_output_delay -min $apb_out_min -clock pclk $apb_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $line_inputs $apb_inputs]
 set_load 2.0 [concat $line_outputs $apb_outputs]
 
+# clock crossings
+
+# The two clocks are asynchronous, so no edge pair of theirs means anything.
+# Hold and removal across them are not checked, and every crossing gets a
+# data-path-only bound in place of a clock-derived setup check.
+set_false_path -hold -from [get_clocks clk_line] -to [get_clocks pclk]
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk_line]
+
+# APB to line: the request toggle into its synchronizer, the held request bus
+# into the line register file, and the clock-stop force into the clear of its
+# reset synchronizer. The bus is sampled two line edges after the request
+# reaches its first stage, so one line period on both keeps the bus settled
+# before it is taken.
+set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk_line] $line_period
+
+# line to APB: the acknowledge, heartbeat and interrupt into their
+# synchronizers, and the line reset into the APB reset synchronizers. One line
+# period leaves each first stage nearly a whole APB period to settle.
+set_max_delay -ignore_clock_latency -from [get_clocks clk_line] -to [get_clocks pclk] $line_period
+
+# The held response bus reaches prdata through the read mux with no register.
+# It is read no earlier than two APB edges after the acknowledge changes, and
+# it changes only with the acknowledge, so one APB period (with the port's
+# output budget) is the bound.
+set_max_delay -ignore_clock_latency -from [get_clocks clk_line] -to [get_ports {prdata[*]}] $apb_period
+
 # exceptions
 
-# paths to asynchronous set and clear pins are not timed, because the reset
-# nets stay unbuffered until placement
-set_false_path -to [all_registers -async_pins]
+# The clock-stop force is set from pclk and gates tx_en with no line clock
+# edge, because the line clock has stopped when it matters. Its launch has no
+# line edge to be measured from, so the path is false.
+set_false_path -from [get_clocks pclk] -to [get_ports {tx_en[*]}]
+
+# The raw resets reach only the clears of the reset synchronizers, which
+# take them at any time and release them on their own clock. The synchronized
+# resets are timed for recovery and removal after placement.
+set_false_path -from [get_ports {rst_line_n presetn}]
 
 # signal detect comes from the optical module with no clock and is sampled
 # only by a two-stage synchronizer
