@@ -7,7 +7,7 @@ SYNTH_BUILDS ?= xgpon_w32 xgpon_w64 xgspon_w32 xgspon_w64
 # OUT comes from the command line here, as the includer sets its default later
 SYNTH_OUT ?= $(or $(OUT),build)/synth
 SYNTH_THREADS ?= 2
-SYNTH_SDC ?= syn/constraints.sdc
+SYNTH_SDC ?= syn/constraints.sdc syn/synth_resets.sdc
 SYNTH_RTL_LIST ?= rtl/hbl_onu_phy.f
 SYNTH_FLOW_HOME ?= $(or $(FLOW_HOME),/opt/orfs/flow)
 
@@ -54,9 +54,10 @@ SYNTH_UNITS := \
 SYNTH_WRAPPER ?= syn/hbl_onu_phy_build.sv
 SYNTH_TOP ?= hbl_onu_phy_build
 
+# $(call synth_command,BUILD[,OUT FOLDER[,MORE OPTIONS]])
 synth_command = gatesyn tools/synth.tcl -top $(SYNTH_TOP) -parameter BUILD=$(call build_index,$(1)) \
-	-sdc $(SYNTH_SDC) \
-	-out $(SYNTH_OUT)/$(1) -threads $(SYNTH_THREADS) $(addprefix -lib ,$(SYNTH_LIBS)) \
+	$(addprefix -sdc ,$(SYNTH_SDC)) $(3) \
+	-out $(or $(2),$(SYNTH_OUT)/$(1)) -threads $(SYNTH_THREADS) $(addprefix -lib ,$(SYNTH_LIBS)) \
 	$(addprefix -dont_use ,$(SYNTH_DONT_USE)) -reset rst_line_n -reset presetn \
 	-tie_high TIEHIx1_ASAP7_75t_R H -tie_low TIELOx1_ASAP7_75t_R L \
 	$(addprefix -unit ,$(SYNTH_UNITS)) -F $(SYNTH_RTL_LIST) $(SYNTH_WRAPPER)

@@ -1,5 +1,5 @@
-# gatesyn tools/synth.tcl -top T [-parameter NAME=VALUE].. -sdc S -out DIR [-threads N]
-#   [-lib L].. [-dont_use P]..
+# gatesyn tools/synth.tcl -top T [-parameter NAME=VALUE].. -sdc S.. -out DIR [-threads N]
+#   [-lib L].. [-dont_use P].. [-stages DIR]
 #   [-reset PORT].. [-tie_high CELL PIN] [-tie_low CELL PIN] [-unit NAME:PATH]..
 #   [-F LIST].. [SOURCE]..
 
@@ -40,7 +40,8 @@ proc read_list {list_file} {
 # arguments
 
 set top ""
-set sdc ""
+set sdcs {}
+set stages ""
 set out ""
 set threads 1
 set libs {}
@@ -56,7 +57,8 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
   switch -- $word {
     -top { set top [lindex $argv [incr i]] }
     -parameter { lappend parameters -parameter [lindex $argv [incr i]] }
-    -sdc { set sdc [lindex $argv [incr i]] }
+    -sdc { lappend sdcs [lindex $argv [incr i]] }
+    -stages { set stages [lindex $argv [incr i]] }
     -out { set out [lindex $argv [incr i]] }
     -threads { set threads [lindex $argv [incr i]] }
     -lib { lappend libs [lindex $argv [incr i]] }
@@ -70,7 +72,7 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
   }
 }
 
-foreach {name value} [list -top $top -sdc $sdc -out $out -lib $libs] {
+foreach {name value} [list -top $top -sdc $sdcs -out $out -lib $libs] {
   if {$value eq ""} {
     error "synth.tcl: $name is missing"
   }
@@ -97,8 +99,14 @@ if {[llength $ties]} {
 # design
 
 read_rtl -top $top {*}$parameters $sources
-read_sdc $sdc
-synthesize
+foreach sdc $sdcs {
+  read_sdc $sdc
+}
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # whole design
 

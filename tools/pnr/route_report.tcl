@@ -7,5 +7,5 @@ load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
 estimate_parasitics -global_routing
 
-set unit_parasitics global_route
-source [file join [file dirname [info script]] unit_report.tcl]
+set pnr_parasitics global_route
+source [file join [file dirname [info script]] report.tcl]

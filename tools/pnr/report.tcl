@@ -1,0 +1,173 @@
+# run by the flow as POST_FINAL_REPORT_TCL, after extraction
+
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set reports $::env(REPORTS_DIR)
+if {![info exists pnr_parasitics]} {
+  set pnr_parasitics extracted
+}
+
+# cells, registers and area, without fill, tap and other physical-only cells
+
+set physical_types {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL ENDCAP ENDCAP_PRE ENDCAP_POST}
+set cell_count 0
+set register_count 0
+set macro_count 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_types [$master getType]] >= 0} {
+    continue
+  }
+  if {[string match FILLER* [$master getName]] || [string match DECAP* [$master getName]]} {
+    continue
+  }
+  incr cell_count
+  if {[$master isBlock]} {
+    incr macro_count
+  } elseif {[$master isSequential]} {
+    incr register_count
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+# signal nets with two or more pins and no wire
+
+set net_count 0
+set unrouted {}
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr net_count
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+
+# worst and total negative slack by corner
+
+proc read_text {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+proc slacks {text} {
+  set values {}
+  foreach {line slack} [regexp -all -inline -line {^\s*(-?[0-9.]+)\s+slack} $text] {
+    lappend values $slack
+  }
+  return $values
+}
+
+proc worst {values} {
+  if {![llength $values]} {
+    return none
+  }
+  return [tcl::mathfunc::min {*}$values]
+}
+
+# the slack of one line of report_checks -format end
+proc end_slack {line} {
+  set number {(-?[0-9]+\.[0-9]+)}
+  if {[regexp "^\\S.*\\s$number\\s+$number\\s+${number}(\\s+\\(\\w+\\))?\\s*\$" $line -> required actual slack]} {
+    return $slack
+  }
+  return ""
+}
+
+# report_worst_slack takes no corner here, so the slack comes from the paths
+set figures_by_corner {}
+foreach corner $::env(CORNERS) {
+  foreach kind {max min} {
+    set path_file $reports/pnr_paths_${corner}_$kind.txt
+    report_checks -path_delay $kind -corner $corner -group_path_count 3 \
+      -fields {slew cap fanout} -digits 1 > $path_file
+    lappend figures_by_corner slack $corner.$kind [worst [slacks [read_text $path_file]]]
+
+    report_checks -path_delay $kind -corner $corner -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0 -format end -digits 1 > $reports/pnr_tns.tmp
+    set tns 0.0
+    foreach line [split [read_text $reports/pnr_tns.tmp] "\n"] {
+      set slack [end_slack $line]
+      if {$slack ne "" && $slack < 0} {
+        set tns [expr {$tns + $slack}]
+      }
+    }
+    lappend figures_by_corner tns $corner.$kind [format %.1f $tns]
+
+    # recovery (max) and removal (min) of the asynchronous set and clear pins
+    set reset_file $reports/pnr_resets_${corner}_$kind.txt
+    report_checks -path_delay $kind -corner $corner -path_group {**async_default**} \
+      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 1 > $reset_file
+    set reset_slacks {}
+    foreach line [split [read_text $reset_file] "\n"] {
+      set slack [end_slack $line]
+      if {$slack ne ""} {
+        lappend reset_slacks $slack
+      }
+    }
+    lappend figures_by_corner reset $corner.$kind "[worst $reset_slacks] [llength $reset_slacks]"
+  }
+}
+file delete $reports/pnr_tns.tmp
+
+# the bounded clock crossings, both ways
+foreach corner $::env(CORNERS) {
+  set crossing_file $reports/pnr_crossings_$corner.txt
+  report_checks -path_delay max -corner $corner -from [get_clocks pclk] -to [get_clocks clk_line] \
+    -group_path_count 5 -digits 1 > $crossing_file
+  report_checks -path_delay max -corner $corner -from [get_clocks clk_line] -to [get_clocks pclk] \
+    -group_path_count 5 -digits 1 >> $crossing_file
+  lappend figures_by_corner crossing $corner.max [worst [slacks [read_text $crossing_file]]]
+}
+
+# registers with a set or clear pin and no recovery check on any of them; the
+# tied pins of cells with both are left out
+set timed_registers {}
+foreach line [split [read_text $reports/pnr_resets_$::env(CORNER)_max.txt] "\n"] {
+  if {[end_slack $line] ne ""} {
+    set pin [lindex $line 0]
+    dict set timed_registers [string range $pin 0 [expr {[string last / $pin] - 1}]] 1
+  }
+}
+set async_registers {}
+foreach pin [all_registers -async_pins] {
+  dict set async_registers [get_full_name [get_cells -of_objects $pin]] 1
+}
+set untimed [open $reports/pnr_resets_untimed.txt w]
+set untimed_count 0
+foreach register [lsort [dict keys $async_registers]] {
+  if {![dict exists $timed_registers $register]} {
+    puts $untimed $register
+    incr untimed_count
+  }
+}
+close $untimed
+
+set figures [open $reports/pnr_figures.txt w]
+puts $figures "parasitics $pnr_parasitics"
+puts $figures "cells $cell_count"
+puts $figures "registers $register_count"
+puts $figures "macros $macro_count"
+puts $figures [format "area %.1f" $area]
+puts $figures [format "core_area %.1f" $core_area]
+puts $figures [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
+puts $figures "nets $net_count"
+puts $figures "unrouted [llength $unrouted]"
+puts $figures "reset_registers [dict size $async_registers] untimed $untimed_count"
+foreach {kind name value} $figures_by_corner {
+  puts $figures "$kind $name $value"
+}
+foreach net [lrange $unrouted 0 9] {
+  puts $figures "unrouted_net $net"
+}
+close $figures
