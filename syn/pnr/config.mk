@@ -1,9 +1,15 @@
-# one configuration for every unit; the caller gives DESIGN_NAME, the unit's
-# module, and SYNTH_NETLIST_FILES, its synthesized netlist
+# one configuration for every build of the whole block; the caller gives
+# HBL_BUILD (xgpon_w32, xgspon_w32, xgpon_w64 or xgspon_w64) and
+# SYNTH_NETLIST_FILES, the build's synthesized netlist
+
+HBL_BUILD ?= xgpon_w32
 
 export PLATFORM = asap7
+export DESIGN_NAME = hbl_onu_phy_build
+export DESIGN_NICKNAME = $(HBL_BUILD)
 
-export SDC_FILE := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))unit.sdc
+syn_dir := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+export SDC_FILE = $(syn_dir)/constraints.sdc
 
 # corners
 
@@ -17,17 +23,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
-export MACRO_PLACEMENT_TCL := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))macro_place.tcl
+export MACRO_PLACEMENT_TCL = $(syn_dir)/pnr/macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 
-# the units with macros hold at most four, which fit at this utilization
-export CORE_UTILIZATION = 40
+# The core is sized for the macros to stack in one column at its left edge
+# (six of them at W = 32 and seven at W = 64), not by the cells' area.
+export CORE_UTILIZATION = $(if $(filter %_w64,$(HBL_BUILD)),25,27)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.62
 
-# pins one track apart, as the register block's 3,788 ports would otherwise
-# need a die of twice its area
+# pins one track apart, to keep the die from growing for the ports
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# timing repair
+
+# Hold is padded to 20 ps, so the fast corner keeps a margin against the
+# difference between the router's parasitics and extraction.
+export HOLD_SLACK_MARGIN = 20

@@ -1,7 +1,10 @@
-# Macros go in columns at the left and right edges of the core, with their
-# pins toward the cells. Placed freely, a macro's pins could face the back of
-# its neighbour across a channel of 2 um or so, and the router left hundreds
-# of violations at those pin columns.
+# Macros are stacked in one column at the left edge of the core, with their
+# pins toward the cells, and only the macros that do not fit go to a second
+# column at the right edge. Placed freely, a macro's pins could face the back
+# of its neighbour across a channel of 2 um or so, and the router left
+# hundreds of violations at those pin columns. A right-hand column, facing
+# left, left 816 violations along its pins where the left column had none,
+# so the floorplan is sized for one column.
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
@@ -32,6 +35,7 @@ proc pins_on_left {master} {
 
 set core_left [expr {double([$core xMin]) / $dbu}]
 set core_right [expr {double([$core xMax]) / $dbu}]
+set core_top [expr {double([$core yMax]) / $dbu}]
 set next_y(left) [expr {double([$core yMin]) / $dbu + $halo_y}]
 set next_y(right) $next_y(left)
 
@@ -41,6 +45,10 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
   set width [expr {double([$master getWidth]) / $dbu}]
   set height [expr {double([$master getHeight]) / $dbu}]
   set left_pins [pins_on_left $master]
+
+  if {$side eq "left" && $next_y(left) + $height + $halo_y > $core_top} {
+    set side right
+  }
 
   if {$side eq "left"} {
     set x [expr {$core_left + $halo_x}]
@@ -53,5 +61,4 @@ foreach inst [lsort -command {apply {{a b} {string compare [$a getName] [$b getN
   place_macro -macro_name [$inst getName] -location [list $x $next_y($side)] \
     -orientation $orientation
   set next_y($side) [expr {$next_y($side) + $height + 2 * $halo_y}]
-  set side [expr {$side eq "left" ? "right" : "left"}]
 }

@@ -1,0 +1,73 @@
+#!/usr/bin/env python3
+"""Print the layout table of the README from the records of make pnr."""
+
+import re
+import sys
+from pathlib import Path
+
+BUILDS = ["xgpon_w32", "xgspon_w32", "xgpon_w64", "xgspon_w64"]
+NAMES = {
+    "xgpon_w32": "XG-PON W = 32",
+    "xgspon_w32": "XGS-PON W = 32",
+    "xgpon_w64": "XG-PON W = 64",
+    "xgspon_w64": "XGS-PON W = 64",
+}
+COLUMNS = [
+    "Build", "Verdict", "Cells", "Registers", "Macros", "Core (µm²)", "Utilization",
+    "WC setup / TNS", "WC hold / TNS", "BC setup / TNS", "BC hold / TNS",
+    "Router violations", "Make target",
+]
+
+
+def fields(text, label):
+    match = re.search(rf"^\s+{label} (.*)$", text, re.MULTILINE)
+    if not match:
+        return {}
+    words = match.group(1).split()
+    return dict(zip(words[0::2], words[1::2]))
+
+
+def number(value, digits=0):
+    try:
+        return f"{float(value):,.{digits}f}"
+    except (TypeError, ValueError):
+        return "missing"
+
+
+def row(build, record):
+    text = record.read_text()
+    verdict = text.split()[0]
+    sizes = fields(text, "cells")
+    areas = fields(text, "area_um2")
+    routes = fields(text, "nets")
+    slacks = fields(text, "slack_ps")
+    totals = fields(text, "tns_ps")
+    timing = [
+        f"{number(slacks.get(name))} / {number(totals.get(name))}"
+        for name in ["WC_setup", "WC_hold", "BC_setup", "BC_hold"]
+    ]
+    return [
+        NAMES[build], verdict, number(sizes.get("cells")), number(sizes.get("registers")),
+        sizes.get("macros", "missing"), number(areas.get("core_um2")),
+        f"{number(areas.get('utilization'), 1)} %", *timing,
+        routes.get("drc", "missing"), f"`make pnr PNR_BUILDS={build}`",
+    ]
+
+
+def main():
+    folder = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
+    rows = []
+    for build in BUILDS:
+        record = folder / f"{build}.result"
+        if record.exists():
+            rows.append(row(build, record))
+        else:
+            rows.append([NAMES[build], "not run"] + [""] * (len(COLUMNS) - 2))
+    print("| " + " | ".join(COLUMNS) + " |")
+    print("|" + "---|" * len(COLUMNS))
+    for cells in rows:
+        print("| " + " | ".join(cells) + " |")
+
+
+if __name__ == "__main__":
+    main()
