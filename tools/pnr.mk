@@ -31,10 +31,11 @@ pnr_flow_variables = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) HBL_BUILD=$(1) \
 	WORK_HOME=$(PNR_OUT)/$(1)/flow SYNTH_NETLIST_FILES=$(PNR_OUT)/$(1)/synth/synth.v \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
 
-# the flow up to its final report, whose hook writes the build's figures
+# the flow up to its final report, whose hook writes the build's figures,
+# and the merged GDS
 pnr_flow_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
 	$(pnr_flow_variables) POST_FINAL_REPORT_TCL=$(abspath tools/pnr/report.tcl) \
-	$(call pnr_results_dir,$(1))/6_final.v
+	$(call pnr_results_dir,$(1))/6_final.v $(call pnr_results_dir,$(1))/6_final.gds
 
 # the figures from the routed database where the final report stopped
 pnr_route_report_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
@@ -93,6 +94,7 @@ $(PNR_OUT)/%.result: FORCE
 	figure() { awk -v name="$$1" '$$1 == name { print $$2 }' $$figures 2>/dev/null; }; \
 	corner() { awk -v kind="$$1" -v name="$$2" '$$1 == kind && $$2 == name { print $$3 }' $$figures 2>/dev/null; }; \
 	[ "$$(figure unrouted)" = 0 ] || failures="$$failures routing"; \
+	[ -s $(call pnr_results_dir,$*)/6_final.gds ] || failures="$$failures gds"; \
 	drc=$$(grep -cs 'violation type' $(call pnr_reports_dir,$*)/5_route_drc.rpt); \
 	[ "$$drc" = 0 ] || failures="$$failures drc"; \
 	for name in WC.max WC.min BC.max BC.min; do \
