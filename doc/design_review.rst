@@ -321,3 +321,44 @@ last three rows were faults of the testbench and the model.
      - The model keeps both outcomes inside the window, and arm with disarm
        leaves the capture disarmed.
      - ``probe_tod_capture_now`` (arm sweep and nine loss distances).
+
+Review of the layout constraints
+--------------------------------
+
+The constraints of the whole-block layout were read against the reset and
+clock-crossing design of the register block and the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - LR-1
+     - high
+     - The asynchronous set and clear pins were left untimed in the layout as
+       well as in synthesis, so a buffered reset tree that released some
+       registers one line cycle after their neighbours (a recovery miss at
+       WC) or inside their hold window (a removal miss at BC) still passed.
+     - Only synthesis reads that exception. After placement the recovery and
+       removal of every pin driven by the synchronized line and APB resets
+       are timed at both corners. The four stages that take the raw
+       ``rst_line_n`` and ``presetn`` stay untimed, because those resets are
+       asserted asynchronously and released through the stages themselves.
+     - ``make pnr`` (record lines ``reset_ps`` and ``reset_registers``,
+       reports ``pnr_resets_WC_max.txt`` to ``pnr_resets_BC_min.txt`` and
+       ``pnr_resets_untimed.txt``).
+   * - LR-2
+     - medium
+     - Declaring the two clocks asynchronous left the held request bus, the
+       held response bus into ``prdata`` and every synchronizer input with
+       no bound, so the router could stretch the request bus past the two
+       line edges in which the handshake lets it settle.
+     - Each direction gets a data-path-only maximum delay of one line
+       period, and the response bus into ``prdata`` one APB period. Hold is
+       not checked across the clocks, and the clock-stop force into
+       ``tx_en`` stays a false path.
+     - ``make pnr`` (record line ``crossing_ps``, report
+       ``pnr_crossings_WC.txt`` and ``pnr_crossings_BC.txt``).
