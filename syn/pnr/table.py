@@ -20,10 +20,12 @@ COLUMNS = [
 
 
 def fields(text, label):
-    match = re.search(rf"^\s+{label} (.*)$", text, re.MULTILINE)
+    match = re.search(rf"^\s+({label} .*)$", text, re.MULTILINE)
     if not match:
         return {}
     words = match.group(1).split()
+    if label.endswith("_ps"):
+        words = words[1:]
     return dict(zip(words[0::2], words[1::2]))
 
 
@@ -43,13 +45,13 @@ def row(build, record):
     slacks = fields(text, "slack_ps")
     totals = fields(text, "tns_ps")
     timing = [
-        f"{number(slacks.get(name))} / {number(totals.get(name))}"
+        f"{number(slacks.get(name), 1)} / {number(totals.get(name), 1)}"
         for name in ["WC_setup", "WC_hold", "BC_setup", "BC_hold"]
     ]
     return [
         NAMES[build], verdict, number(sizes.get("cells")), number(sizes.get("registers")),
         sizes.get("macros", "missing"), number(areas.get("core_um2")),
-        f"{number(areas.get('utilization'), 1)} %", *timing,
+        f"{number(areas.get('utilization_pct'), 1)} %", *timing,
         routes.get("drc", "missing"), f"`make pnr PNR_BUILDS={build}`",
     ]
 
