@@ -8,61 +8,79 @@ import numpy as np
 
 BCH = galois.BCH(63, 51)
 GENERATOR = galois.Poly.Degrees([12, 10, 8, 5, 4, 3, 0])
-MASK51 = (1 << 51) - 1
+
+# galois takes whole arrays, so every vector of a kind is coded in one call
+# rather than one call per vector, which costs most of the run in overhead
 
 
-def to_bits(value, count):
-    return np.array([(value >> (count - 1 - i)) & 1 for i in range(count)], dtype=int)
+def to_bits(values, count):
+    values = np.array(values, dtype=np.uint64).reshape(-1, 1)
+    shifts = np.arange(count - 1, -1, -1, dtype=np.uint64)
+    return ((values >> shifts) & np.uint64(1)).astype(int)
 
 
-def from_bits(bits):
-    value = 0
-    for bit in bits:
-        value = (value << 1) | int(bit)
-    return value
+def from_bits(rows):
+    values = []
+    for row in np.asarray(rows, dtype=int):
+        value = 0
+        for bit in row:
+            value = (value << 1) | int(bit)
+        values.append(value)
+    return values
 
 
-def encode(field):
-    codeword = from_bits(BCH.encode(galois.GF2(to_bits(field, 51))))
-    parity = bin(codeword).count("1") & 1
-    return (codeword << 1) | parity
+def encode(fields):
+    if not fields:
+        return []
+    codewords = from_bits(BCH.encode(galois.GF2(to_bits(fields, 51))))
+    return [(codeword << 1) | (bin(codeword).count("1") & 1) for codeword in codewords]
 
 
-def decode(structure):
+def decode(structures):
     """Valid when within two bit errors of a codeword, counting the parity bit."""
-    received = galois.GF2(to_bits(structure >> 1, 63))
-    message, errors = BCH.decode(received, errors=True)
-    if errors < 0:
-        return False, 0
-    field = from_bits(message)
-    distance = bin(encode(field) ^ structure).count("1")
-    return distance <= 2, field
+    if not structures:
+        return []
+    received = galois.GF2(to_bits([structure >> 1 for structure in structures], 63))
+    messages, errors = BCH.decode(received, errors=True)
+    fields = from_bits(messages)
+    reencoded = encode(fields)
+    results = []
+    for structure, count, field, codeword in zip(structures, errors, fields, reencoded):
+        if count < 0:
+            results.append((False, 0))
+        else:
+            results.append((bin(codeword ^ structure).count("1") <= 2, field))
+    return results
 
 
 def main(path):
     if BCH.generator_poly != GENERATOR:
         print("galois BCH(63,51) generator differs from the specified g(x)")
         return 1
-    failures = 0
-    checked = 0
+    encodes = []
+    decodes = []
     with open(path) as vectors:
         for number, line in enumerate(vectors, 1):
             fields = line.split()
             if fields[0] == "E":
-                field = int(fields[1], 16)
-                structure = int(fields[2], 16)
-                if encode(field) != structure:
-                    print(f"line {number}: encode {field:013x} gives {encode(field):016x}, model {structure:016x}")
-                    failures += 1
+                encodes.append((number, int(fields[1], 16), int(fields[2], 16)))
             else:
-                structure = int(fields[1], 16)
-                valid = fields[2] == "1"
-                field = int(fields[3], 16)
-                expected_valid, expected_field = decode(structure)
-                if valid != expected_valid or (valid and field != expected_field):
-                    print(f"line {number}: decode {structure:016x} model {int(valid)} {field:013x}")
-                    failures += 1
-            checked += 1
+                decodes.append((number, int(fields[1], 16), fields[2] == "1", int(fields[3], 16)))
+
+    failures = 0
+    expected = encode([field for _, field, _ in encodes])
+    for (number, field, structure), wanted in zip(encodes, expected):
+        if wanted != structure:
+            print(f"line {number}: encode {field:013x} gives {wanted:016x}, model {structure:016x}")
+            failures += 1
+
+    expected = decode([structure for _, structure, _, _ in decodes])
+    for (number, structure, valid, field), (expected_valid, expected_field) in zip(decodes, expected):
+        if valid != expected_valid or (valid and field != expected_field):
+            print(f"line {number}: decode {structure:016x} model {int(valid)} {field:013x}")
+            failures += 1
+
+    checked = len(encodes) + len(decodes)
     if checked == 0:
         print("no vectors")
         return 1
