@@ -35,13 +35,6 @@ export TEST_LIST PYTHON VERILATOR SIM_TAG SIM_RUN TEST_TIMEOUT
 export PYTHONDONTWRITEBYTECODE := 1
 export HARNESS_ROOT := $(abspath $(OUT)/top)
 
-# coverage in CI: the unit testbenches and the tests named in COVERAGE_LIST
-COVERAGE_LIST := dv/tests_coverage.list
-COVERAGE_CI_OUT := $(OUT)/cov
-COVERAGE_CI_RESULT := $(COVERAGE_CI_OUT)/coverage.result
-COVERAGE_CI_IDS := $(patsubst %.coverage,%.verilator,$(filter %.coverage,\
-  $(shell $(RUN_TEST) --ids $(TEST_LIST) coverage $(COVERAGE_LIST))))
-
 # results: every check writes one record, PASS or FAIL, and never stops make
 
 LINT_RESULTS := $(foreach b,$(CHECK_BUILDS),$(OUT)/lint/verilator.$(b).result $(OUT)/lint/slang.$(b).result)
@@ -144,16 +137,6 @@ $(HARNESS_ROOT)/%.stamp: FORCE
 	@if env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD=$(basename $*) \
 	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=$(HARNESS_JOBS) build \
 	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@
-
-# coverage in CI: every unit testbench and the top-level tests named in
-# COVERAGE_LIST run again under Verilator with the coverage option, in a
-# folder of their own, and one record merges their data
-
-
-$(COVERAGE_CI_RESULT): FORCE
-	+@$(MAKE) $@ OUT=$(COVERAGE_CI_OUT) COVERAGE=1 ONLY='$(COVERAGE_CI_IDS)' \
-	  > $(COVERAGE_CI_OUT).log 2>&1; \
-	[ -f $@ ] || echo "FAIL coverage (no record, see $(COVERAGE_CI_OUT).log)" > $@
 
 # mutants: each drawn row of the table applied to a copy and run against its test
 

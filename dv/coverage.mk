@@ -2,7 +2,6 @@
 
 COVERAGE ?= 0
 COVERAGE_MIN ?= 90
-COVERAGE_JOBS ?= 3
 # The counters placed in functions count as side effects where a function is
 # called in a case item, which is harmless, so that warning is off.
 COVERAGE_FLAGS ?= --coverage-line -Wno-SIDEEFFECT
@@ -11,7 +10,6 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # OUT comes from the command line here, as the includer sets its default later
 COVERAGE_RESULT := $(or $(OUT),build)/coverage.result
 COVERAGE_RESULTS := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_RESULT))
-COVERAGE_OUT ?= $(or $(OUT),build)/coverage
 
 coverage_dir = $(abspath $(OUT))/coverage
 coverage_ids = $(filter %.verilator,$(TEST_IDS))
@@ -44,14 +42,35 @@ $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict coverage ($$(tail -n 1 $(basename $@).log), see $(basename $@).log)" > $@
 
-# A developer's run of every Verilator test with coverage, apart from other
-# results. The figures come first, then the records of the tests.
-coverage:
-	@mkdir -p $(COVERAGE_OUT)
-	@env -u MAKEFLAGS -u MAKELEVEL $(MAKE) $(COVERAGE_OUT)/coverage.result \
-	  OUT=$(COVERAGE_OUT) JOBS=$(COVERAGE_JOBS) ONLY='$(coverage_ids)' COVERAGE=1 \
-	  TEST_LIST=$(TEST_LIST)
-	@cat $(COVERAGE_OUT)/coverage/summary.txt 2>/dev/null || cat $(COVERAGE_OUT)/coverage.log
-	@echo "annotated sources: $(abspath $(COVERAGE_OUT))/coverage/annotated"
-	$(call summary,$(addprefix $(COVERAGE_OUT)/test/,$(addsuffix .result,$(coverage_ids))) \
-	  $(COVERAGE_OUT)/coverage.result)
+# coverage_run DIR,IDS: a make of its own runs the Verilator tests IDS with
+# coverage in the folder DIR, apart from other results, and writes the record
+# DIR/coverage.result. It shares the caller's job slots.
+define coverage_run
+	+@mkdir -p $(1); $(MAKE) $(1)/coverage.result OUT=$(1) COVERAGE=1 ONLY='$(2)' \
+	  > $(1).log 2>&1; \
+	[ -f $(1)/coverage.result ] || echo "FAIL coverage (no record, see $(1).log)" > $(1)/coverage.result
+endef
+
+# make ci measures the unit testbenches and the tests of COVERAGE_LIST, and
+# make coverage every Verilator test of the list, in a folder of its own
+COVERAGE_LIST := dv/tests_coverage.list
+COVERAGE_CI_OUT := $(or $(OUT),build)/cov
+COVERAGE_CI_RESULT := $(COVERAGE_CI_OUT)/coverage.result
+COVERAGE_ALL_OUT := $(or $(OUT),build)/coverage
+COVERAGE_ALL_RESULT := $(COVERAGE_ALL_OUT)/coverage.result
+coverage_ci_ids = $(patsubst %.coverage,%.verilator,$(filter %.coverage,\
+  $(shell $(RUN_TEST) --ids $(TEST_LIST) coverage $(COVERAGE_LIST))))
+coverage_all_ids = $(filter %.verilator,$(ALL_TEST_IDS))
+
+$(COVERAGE_CI_RESULT): FORCE
+	$(call coverage_run,$(COVERAGE_CI_OUT),$(coverage_ci_ids))
+
+$(COVERAGE_ALL_RESULT): FORCE
+	$(call coverage_run,$(COVERAGE_ALL_OUT),$(coverage_all_ids))
+
+# the figures come first, then the records of the tests
+coverage: $(COVERAGE_ALL_RESULT)
+	@cat $(COVERAGE_ALL_OUT)/coverage/summary.txt 2>/dev/null || cat $(COVERAGE_ALL_OUT)/coverage.log
+	@echo "annotated sources: $(abspath $(COVERAGE_ALL_OUT))/coverage/annotated"
+	$(call summary,$(addprefix $(COVERAGE_ALL_OUT)/test/,$(addsuffix .result,$(coverage_all_ids))) \
+	  $(COVERAGE_ALL_RESULT))
