@@ -56,6 +56,9 @@ ALL_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(ALL_TEST_IDS)
 # first in every goal, so make starts them all before the tests, and the unit
 # testbenches fill the other slots meanwhile.
 HARNESS_OF := $(shell $(RUN_TEST) --harness $(TEST_LIST) $(SIM_TAG))
+# the model checks that run harness tests of their own wait for those builds
+HARNESS_OF += delivered_reedsolo.script:xgspon_w64.verilator us_reedsolo.script:xgspon_w64.verilator \
+	us_reedsolo.script:xgpon_w32.verilator
 harness_id = $(word 1,$(subst :, ,$(1)))
 harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
 harnesses_of = $(sort $(foreach pair,$(HARNESS_OF),\
@@ -94,9 +97,11 @@ all: ci
 include dv/formal/formal.mk
 
 # The summary counts results only; a failed harness build fails its tests.
-# The coverage runs start early, as their own harness builds are long.
-ci: $(HARNESSES) $(COVERAGE_CI_RESULT) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) \
-	$(ELAB_RESULTS) $(FORMAL_RESULTS)
+# make starts the goals in this order, so the long ones go first: the harness
+# builds that most tests wait for, the proofs, which run on one core each, and
+# the coverage runs with their own harness builds.
+ci: $(HARNESSES) $(FORMAL_RESULTS) $(COVERAGE_CI_RESULT) $(TEST_RESULTS) $(OUT)/mutants.result \
+	$(LINT_RESULTS) $(ELAB_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)
