@@ -107,7 +107,8 @@ mkdir -p "$baseline"
     rm -rf "$baseline/$test.tree"
     cp -r "$tree" "$baseline/$test.tree"
     cd "$baseline/$test.tree" || exit 1
-    TEST_LIST=dv/tests.list bash dv/run_test.sh "$baseline" "$test.verilator" > /dev/null
+    TEST_LIST=dv/tests.list HARNESS_ROOT=$PWD/build/top \
+      bash dv/run_test.sh "$baseline" "$test.verilator" > /dev/null
     rm -rf "$baseline/$test.tree"
   fi
 ) 9> "$baseline/$test.lock"
@@ -141,11 +142,14 @@ EOF
 [[ $applied =~ ^[0-9]+$ ]] || record error "$test (fault not applied)"
 cmp -s "$repo/$file" "$tree/$file" && record error "$test (fault left $file unchanged)"
 
-# the test runs from the copy
+# The test runs from the copy, with a harness build of its own. The folders
+# lie in the copy as they do in the repository, so the compiler cache finds
+# the unchanged harness files under the same relative paths.
 start=$SECONDS
 (
   cd "$tree" || exit 1
-  TEST_LIST=dv/tests.list TEST_TIMEOUT=${MUTANT_TIMEOUT:-${TEST_TIMEOUT:-300}} \
+  TEST_LIST=dv/tests.list HARNESS_ROOT=$tree/build/top \
+    TEST_TIMEOUT=${MUTANT_TIMEOUT:-${TEST_TIMEOUT:-300}} \
     bash dv/run_test.sh "$root/run" "$test.verilator"
 )
 elapsed="$((SECONDS - start)) s"
@@ -176,7 +180,8 @@ if [[ $verdict == PASS ]]; then
   record survived "($where)"
 elif grep -q 'timed out' "$run_result"; then
   record survived "($where, $reason, a time-out is no kill)"
-elif [[ -n $(find "$work/obj" -maxdepth 1 -name 'V*' -type f -perm -u+x 2> /dev/null) ]]; then
+elif [[ -n $(find "$work/obj" "$tree"/build/top/*_verilator -maxdepth 1 -name 'V*' -type f \
+  -perm -u+x 2> /dev/null) ]]; then
   record killed "($where, $reason)"
 elif grep -Eq "^%(Error|Warning)[^ ]*: $file:" "$log"; then
   record no-build "($where, $(grep -m1 -E "^%(Error|Warning)[^ ]*: $file:" "$log" | cut -c1-120))"
