@@ -52,8 +52,7 @@ CXX_OPT ?= -O2
 CXX_FLAGS := $(if $(filter verilator,$(SIM)),,$(CXX_OPT)) -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) \
 	-I$(TOP_DIR) -I$(REPO)/dv/model
 VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
-	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal --build-jobs $(BUILD_JOBS) \
-	-Mdir $(OBJ_DIR) -o Vtb_top
+	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal -Mdir $(OBJ_DIR) -o Vtb_top
 
 # Verilator's default statement limit leaves the loops of the RS decoder
 # rolled, with a computed index into wide vectors on every step, so the limits
@@ -90,7 +89,8 @@ $(FILE_LIST): $(TOP_FILES) $(TOP_DIR)/top.mk
 	@mkdir -p $(OBJ_DIR)
 	@printf '%s\n' $(SV_SRCS) > $@
 
-# a change of the build options, such as coverage, rebuilds the harness too
+# a change of the build options, such as coverage, rebuilds the harness too,
+# and the number of build jobs, which changes no output, is left out
 FLAGS_FILE := $(OBJ_DIR)/build_flags
 FLAGS_TEXT := $(VERILATE) $(VERILATE_FLAGS) $(CXX_FLAGS)
 $(shell mkdir -p $(OBJ_DIR); [ "$$(cat $(FLAGS_FILE) 2>/dev/null)" = '$(FLAGS_TEXT)' ] || \
@@ -100,7 +100,8 @@ $(BIN): $(FILE_LIST) $(FLAGS_FILE) $(SV_PATHS) $(CPP_SRCS) $(CPP_HDRS)
 	@if [ -z "$(VERILATE)" ]; then echo "no harness build command for SIM=$(SIM)"; exit 1; fi
 	# parallel runs of one build share its folder, so builds take turns
 	cd $(REPO) && flock $(OBJ_DIR)/.build.lock \
-	  $(VERILATE) $(VERILATE_FLAGS) -CFLAGS "$(CXX_FLAGS)" -f $(FILE_LIST) $(CPP_SRCS) \
+	  $(VERILATE) $(VERILATE_FLAGS) --build-jobs $(BUILD_JOBS) -CFLAGS "$(CXX_FLAGS)" \
+	  -f $(FILE_LIST) $(CPP_SRCS) \
 	  > $(OBJ_DIR)/build.log 2>&1 || { tail -n 40 $(OBJ_DIR)/build.log; exit 1; }
 
 clean:
