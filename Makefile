@@ -96,12 +96,21 @@ all: ci
 
 include dv/formal/formal.mk
 
+# In make ci the Verilator runs of the coverage set are made once, with the
+# coverage option, by the coverage run, and their records are counted from
+# its folder. The other tests run as in make test.
+CI_COVERED_IDS := $(filter $(coverage_ci_ids),$(TEST_IDS))
+CI_COVERED_RESULTS := $(addprefix $(COVERAGE_CI_OUT)/test/,$(addsuffix .result,$(CI_COVERED_IDS)))
+CI_TEST_IDS := $(filter-out $(CI_COVERED_IDS),$(TEST_IDS))
+CI_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(CI_TEST_IDS)))
+$(CI_COVERED_RESULTS): $(COVERAGE_CI_RESULT) ;
+
 # The summary counts results only; a failed harness build fails its tests.
 # make starts the goals in this order, so the long ones go first: the harness
 # builds that most tests wait for, the proofs, which run on one core each, and
 # the coverage runs with their own harness builds.
-ci: $(HARNESSES) $(FORMAL_RESULTS) $(COVERAGE_CI_RESULT) $(TEST_RESULTS) $(OUT)/mutants.result \
-	$(LINT_RESULTS) $(ELAB_RESULTS)
+ci: $(call harnesses_of,$(CI_TEST_IDS)) $(FORMAL_RESULTS) $(COVERAGE_CI_RESULT) $(CI_COVERED_RESULTS) \
+	$(CI_TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)

@@ -247,9 +247,10 @@ Coverage
 
 Line and branch coverage of ``rtl/`` is measured by Verilator
 (``--coverage-line``). The option makes a run two to three times slower, so
-``make ci`` runs every unit testbench and the top-level tests named in
-``dv/tests_coverage.list`` a second time with it, in the folder
-``build/cov``, and the record ``coverage.result`` merges their data and
+``make ci`` makes the Verilator run of every unit testbench and of the
+top-level tests named in ``dv/tests_coverage.list`` with it, in the folder
+``build/cov`` and in place of the run without it, and the record
+``coverage.result`` merges their data and
 passes when lines and branches of ``rtl/`` each reach 90 %. A run without
 data, or with data older than the run, fails the record. ``make test
 COVERAGE=1`` builds every Verilator run of the list with coverage instead,
