@@ -8,7 +8,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 model=$(dirname "$here")
 mkdir -p "$build_dir"
 
-g++ -O2 -std=c++17 -Wall -Wextra -I"$model" "$model"/*.cpp -o "$build_dir/model_selftest"
+# built once and run for a second, so -O1 takes half the time of -O2 in all
+g++ -O1 -std=c++17 -Wall -Wextra -I"$model" "$model"/*.cpp -o "$build_dir/model_selftest"
 
 status=0
 "$build_dir/model_selftest" check 1 || status=1
