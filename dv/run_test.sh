@@ -129,9 +129,12 @@ body() {
         plusargs+=("+vectors=$work/vectors")
       fi
       if [[ $runner == verilator ]]; then
+        # A testbench is built for one run, so its model is compiled as one
+        # file at -O1: the precompiled headers of a split build and -Os cost
+        # more compile time than they save in the run.
         "$verilator" --binary --timing --assert --x-initial unique --x-assign unique \
           -j 1 -Mdir "$work/obj" -f "$dir/files.f" --top "$top" "${params[@]}" \
-          "${verilator_extra[@]}"
+          -MAKEFLAGS VM_PARALLEL_BUILDS=0 -MAKEFLAGS OPT_FAST=-O1 "${verilator_extra[@]}"
         [[ -z $coverage_dir ]] || plusargs+=("+verilator+coverage+file+$coverage_dir/$id.dat")
         "$work/obj/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "${plusargs[@]}"
       else
