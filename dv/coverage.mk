@@ -44,10 +44,12 @@ $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 
 # coverage_run DIR,IDS: a make of its own runs the Verilator tests IDS with
 # coverage in the folder DIR, apart from other results, and writes the record
-# DIR/coverage.result. It shares the caller's job slots.
+# DIR/coverage.result. It shares the caller's job slots. Its harness builds go
+# to DIR-top, as deep as the others, because the compiler cache matches paths
+# relative to the build folder and then reuses the harness files they share.
 define coverage_run
-	+@mkdir -p $(1); $(MAKE) $(1)/coverage.result OUT=$(1) COVERAGE=1 ONLY='$(2)' \
-	  > $(1).log 2>&1; \
+	+@mkdir -p $(1); $(MAKE) $(1)/coverage.result OUT=$(1) HARNESS_ROOT=$(abspath $(1))-top \
+	  COVERAGE=1 ONLY='$(2)' > $(1).log 2>&1; \
 	[ -f $(1)/coverage.result ] || echo "FAIL coverage (no record, see $(1).log)" > $(1)/coverage.result
 endef
 
