@@ -2,7 +2,7 @@
 # usage: dv/mutants/run_mutant.sh ID [OUTDIR]
 #        dv/mutants/run_mutant.sh --summary OUTDIR ID..
 # run from the repository root; reads MUTANT_TABLE, MUTANT_WAIVERS,
-# MUTANT_TIMEOUT and the variables of dv/run_test.sh
+# MUTANT_TIMEOUT, MUTANT_BASELINE_FROM and the variables of dv/run_test.sh
 
 # The record OUTDIR/ID.result is one line starting with killed, survived,
 # no-build, line-gone, removed or error. The script exits 0 once it is
@@ -97,13 +97,33 @@ cp -r "$repo/rtl" "$repo/dv" "$tree/"
 with_fallback "$tree/dv/tests.list"
 
 # the test must pass on the copy without the fault, once per test and sources
-sources=$(cd "$tree" && find rtl dv -path dv/mutants -prune -o -type f -print | LC_ALL=C sort |
-  xargs cat | sha256sum)
+source_hash() {
+  (cd "$1" && find rtl dv -path dv/mutants -prune -o -type f -print | LC_ALL=C sort |
+    xargs cat | sha256sum)
+}
+sources=$(source_hash "$tree")
 baseline=$out/baseline/${sources:0:16}
 mkdir -p "$baseline"
+
+# A passing record of the test that the caller's own run has just made in one
+# of the folders MUTANT_BASELINE_FROM names serves as the baseline, when the
+# copy holds exactly the repository's sources, so the test is not run twice.
+reuse_baseline() {
+  local folder
+  [[ -n ${MUTANT_BASELINE_FROM:-} && $(source_hash "$repo") == "$sources" ]] || return 1
+  for folder in $MUTANT_BASELINE_FROM; do
+    if grep -q '^PASS' "$folder/$test.verilator.result" 2> /dev/null; then
+      cp "$folder/$test.verilator.result" "$baseline/$test.verilator.result"
+      echo "baseline from $folder/$test.verilator.result" > "$baseline/$test.verilator.log"
+      return 0
+    fi
+  done
+  return 1
+}
+
 (
   flock 9
-  if [[ ! -f $baseline/$test.verilator.result ]]; then
+  if [[ ! -f $baseline/$test.verilator.result ]] && ! reuse_baseline; then
     rm -rf "$baseline/$test.tree"
     cp -r "$tree" "$baseline/$test.tree"
     cd "$baseline/$test.tree" || exit 1
