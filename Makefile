@@ -158,6 +158,19 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 }' $(MUTANT_TABLE))
 MUTANT_RESULTS := $(addprefix $(OUT)/mutants/,$(addsuffix .result,$(MUTANT_IDS)))
 
+# In make ci a mutant waits for the run of its test on the design, whose
+# passing record then serves as the mutant's baseline, so that run is not made
+# a second time in a copy.
+ifneq ($(filter ci all,$(or $(MAKECMDGOALS),all)),)
+MUTANT_TESTS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 ":" $$9 ".verilator" }' \
+  $(MUTANT_TABLE))
+ci_record = $(if $(filter $(1),$(CI_COVERED_IDS)),$(COVERAGE_CI_OUT)/test/$(1).result,\
+  $(if $(filter $(1),$(CI_TEST_IDS)),$(OUT)/test/$(1).result))
+$(foreach pair,$(MUTANT_TESTS),$(eval $(OUT)/mutants/$(word 1,$(subst :, ,$(pair))).result: \
+  | $(call ci_record,$(word 2,$(subst :, ,$(pair))))))
+$(MUTANT_RESULTS): export MUTANT_BASELINE_FROM = $(OUT)/test $(COVERAGE_CI_OUT)/test
+endif
+
 mutants: $(MUTANT_RESULTS)
 	@bash dv/mutants/run_mutant.sh --summary $(OUT)/mutants $(MUTANT_IDS)
 
