@@ -35,13 +35,6 @@ export TEST_LIST PYTHON VERILATOR SIM_TAG SIM_RUN TEST_TIMEOUT
 export PYTHONDONTWRITEBYTECODE := 1
 export HARNESS_ROOT := $(abspath $(OUT)/top)
 
-# coverage in CI: the unit testbenches and the tests named in COVERAGE_LIST
-COVERAGE_LIST := dv/tests_coverage.list
-COVERAGE_CI_OUT := $(OUT)/cov
-COVERAGE_CI_RESULT := $(COVERAGE_CI_OUT)/coverage.result
-COVERAGE_CI_IDS := $(patsubst %.coverage,%.verilator,$(filter %.coverage,\
-  $(shell $(RUN_TEST) --ids $(TEST_LIST) coverage $(COVERAGE_LIST))))
-
 # results: every check writes one record, PASS or FAIL, and never stops make
 
 LINT_RESULTS := $(foreach b,$(CHECK_BUILDS),$(OUT)/lint/verilator.$(b).result $(OUT)/lint/slang.$(b).result)
@@ -63,6 +56,9 @@ ALL_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(ALL_TEST_IDS)
 # first in every goal, so make starts them all before the tests, and the unit
 # testbenches fill the other slots meanwhile.
 HARNESS_OF := $(shell $(RUN_TEST) --harness $(TEST_LIST) $(SIM_TAG))
+# the model checks that run harness tests of their own wait for those builds
+HARNESS_OF += delivered_reedsolo.script:xgspon_w64.verilator us_reedsolo.script:xgspon_w64.verilator \
+	us_reedsolo.script:xgpon_w32.verilator
 harness_id = $(word 1,$(subst :, ,$(1)))
 harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
 harnesses_of = $(sort $(foreach pair,$(HARNESS_OF),\
@@ -100,10 +96,21 @@ all: ci
 
 include dv/formal/formal.mk
 
+# In make ci the Verilator runs of the coverage set are made once, with the
+# coverage option, by the coverage run, and their records are counted from
+# its folder. The other tests run as in make test.
+CI_COVERED_IDS := $(filter $(coverage_ci_ids),$(TEST_IDS))
+CI_COVERED_RESULTS := $(addprefix $(COVERAGE_CI_OUT)/test/,$(addsuffix .result,$(CI_COVERED_IDS)))
+CI_TEST_IDS := $(filter-out $(CI_COVERED_IDS),$(TEST_IDS))
+CI_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(CI_TEST_IDS)))
+$(CI_COVERED_RESULTS): $(COVERAGE_CI_RESULT) ;
+
 # The summary counts results only; a failed harness build fails its tests.
-# The coverage runs start early, as their own harness builds are long.
-ci: $(HARNESSES) $(COVERAGE_CI_RESULT) $(TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) \
-	$(ELAB_RESULTS) $(FORMAL_RESULTS)
+# make starts the goals in this order, so the long ones go first: the harness
+# builds that most tests wait for, the proofs, which run on one core each, and
+# the coverage runs with their own harness builds.
+ci: $(call harnesses_of,$(CI_TEST_IDS)) $(FORMAL_RESULTS) $(COVERAGE_CI_RESULT) $(CI_COVERED_RESULTS) \
+	$(CI_TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)
@@ -145,21 +152,24 @@ $(HARNESS_ROOT)/%.stamp: FORCE
 	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=$(HARNESS_JOBS) build \
 	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@
 
-# coverage in CI: every unit testbench and the top-level tests named in
-# COVERAGE_LIST run again under Verilator with the coverage option, in a
-# folder of their own, and one record merges their data
-
-
-$(COVERAGE_CI_RESULT): FORCE
-	+@$(MAKE) $@ OUT=$(COVERAGE_CI_OUT) COVERAGE=1 ONLY='$(COVERAGE_CI_IDS)' \
-	  > $(COVERAGE_CI_OUT).log 2>&1; \
-	[ -f $@ ] || echo "FAIL coverage (no record, see $(COVERAGE_CI_OUT).log)" > $@
-
 # mutants: each drawn row of the table applied to a copy and run against its test
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 }' $(MUTANT_TABLE))
 MUTANT_RESULTS := $(addprefix $(OUT)/mutants/,$(addsuffix .result,$(MUTANT_IDS)))
+
+# In make ci a mutant waits for the run of its test on the design, whose
+# passing record then serves as the mutant's baseline, so that run is not made
+# a second time in a copy.
+ifneq ($(filter ci all,$(or $(MAKECMDGOALS),all)),)
+MUTANT_TESTS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 ":" $$9 ".verilator" }' \
+  $(MUTANT_TABLE))
+ci_record = $(if $(filter $(1),$(CI_COVERED_IDS)),$(COVERAGE_CI_OUT)/test/$(1).result,\
+  $(if $(filter $(1),$(CI_TEST_IDS)),$(OUT)/test/$(1).result))
+$(foreach pair,$(MUTANT_TESTS),$(eval $(OUT)/mutants/$(word 1,$(subst :, ,$(pair))).result: \
+  | $(call ci_record,$(word 2,$(subst :, ,$(pair))))))
+$(MUTANT_RESULTS): export MUTANT_BASELINE_FROM = $(OUT)/test $(COVERAGE_CI_OUT)/test
+endif
 
 mutants: $(MUTANT_RESULTS)
 	@bash dv/mutants/run_mutant.sh --summary $(OUT)/mutants $(MUTANT_IDS)
