@@ -37,6 +37,7 @@ hbl_us_tx_output.sv
 hbl_us_burst_builder.sv
 
 // time of day
+hbl_carry_select_adder.sv
 hbl_tod.sv
 
 // registers

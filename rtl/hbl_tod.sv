@@ -35,7 +35,6 @@ module hbl_tod #(
 
   // long carry chains are cut in two halves
   localparam int unsigned FRAC_LOW_BITS = TOD_FRAC_BITS / 2;
-  localparam int unsigned FRAC_HIGH_BITS = TOD_FRAC_BITS - FRAC_LOW_BITS;
   localparam int unsigned BACK_LOW_BITS = TOD_INCR_BITS / 2;
   localparam int unsigned BACK_HIGH_BITS = BACK_INCR_BITS - BACK_LOW_BITS;
   localparam int unsigned ELAPSED_BITS = DELTA_BITS + OFFSET_BITS;
@@ -47,12 +46,19 @@ module hbl_tod #(
   localparam int unsigned VERDICT_DELAY = 3;
   localparam int unsigned CAPTURE_WINDOW = 64;
 
+  // nanosecond sums one second up, level and one second down
+  localparam int unsigned WRAPS = 3;
+  localparam int unsigned WRAP_UP = 0;
+  localparam int unsigned WRAP_LEVEL = 1;
+  localparam int unsigned WRAP_DOWN = 2;
+
   typedef logic [TOD_SEC_BITS-1:0] sec_t;
   typedef logic [TOD_NS_BITS-1:0] ns_t;
   typedef logic [TOD_FRAC_BITS-1:0] frac_t;
   typedef logic [TOD_INCR_BITS-1:0] incr_t;
   typedef logic [INCR_NS_BITS-1:0] incr_ns_t;
   typedef logic signed [NS_SUM_BITS-1:0] ns_sum_t;
+  typedef ns_sum_t [WRAPS-1:0] ns_sums_t;
   typedef logic [SFC_BITS-1:0] sfc_t;
 
   typedef struct packed {
@@ -83,32 +89,17 @@ module hbl_tod #(
   localparam incr_t INCR_RESET = tod_incr_nominal(Cfg);
   localparam ns_sum_t ADDEND_RESET = ns_sum_t'(INCR_RESET[TOD_INCR_BITS-1:TOD_FRAC_BITS]);
 
-  // nanoseconds plus an addend and a carry, with a carry select on the upper
-  // part, for the time update that closes on itself in one edge
-  function automatic ns_sum_t add_ns(ns_t ns, ns_sum_t addend, logic carry);
-    ns_sum_t                               wide;
-    logic    [              NS_LOW_BITS:0] low;
-    logic    [NS_SUM_BITS-NS_LOW_BITS-1:0] high;
-    logic    [NS_SUM_BITS-NS_LOW_BITS-1:0] high_carry;
-    wide = ns_sum_t'(ns);
-    low = {1'b0, wide[NS_LOW_BITS-1:0]} + {1'b0, addend[NS_LOW_BITS-1:0]} +
-        (NS_LOW_BITS + 1)'(carry);
-    high = wide[NS_SUM_BITS-1:NS_LOW_BITS] + addend[NS_SUM_BITS-1:NS_LOW_BITS];
-    high_carry = wide[NS_SUM_BITS-1:NS_LOW_BITS] + addend[NS_SUM_BITS-1:NS_LOW_BITS] + 1'b1;
-    return {low[NS_LOW_BITS] ? high_carry : high, low[NS_LOW_BITS-1:0]};
-  endfunction
-
   // nanoseconds from a sum and its copies one second lower and higher
-  function automatic ns_wrap_t settle(ns_sum_t sum_up, ns_sum_t sum, ns_t sum_down);
+  function automatic ns_wrap_t settle(ns_sums_t sums);
     ns_wrap_t result;
-    result.up   = !sum_up[NS_SUM_BITS-1];
-    result.down = sum[NS_SUM_BITS-1] && !result.up;
+    result.up   = !sums[WRAP_UP][NS_SUM_BITS-1];
+    result.down = sums[WRAP_LEVEL][NS_SUM_BITS-1] && !result.up;
     if (result.up) begin
-      result.ns = sum_up[TOD_NS_BITS-1:0];
+      result.ns = sums[WRAP_UP][TOD_NS_BITS-1:0];
     end else if (!result.down) begin
-      result.ns = sum[TOD_NS_BITS-1:0];
+      result.ns = sums[WRAP_LEVEL][TOD_NS_BITS-1:0];
     end else begin
-      result.ns = sum_down;
+      result.ns = sums[WRAP_DOWN][TOD_NS_BITS-1:0];
     end
     return result;
   endfunction
@@ -120,39 +111,37 @@ module hbl_tod #(
   // The low bits of 10^9 are zero, so the addends one second apart are
   // concatenations of the increment's nanoseconds. The register file limits
   // a step to 999,999,000 ns, so the sum carries or borrows one second at most.
-  incr_t                       incr_q;
-  incr_t                       incr_next;
-  incr_ns_t                    incr_ns;
-  ns_sum_t                     step_ns;
-  frac_t                       frac_base;
-  logic     [ FRAC_LOW_BITS:0] frac_low_sum;
-  logic     [FRAC_HIGH_BITS:0] frac_high_sum;
-  logic     [FRAC_HIGH_BITS:0] frac_high_sum_carry;
-  logic     [ TOD_FRAC_BITS:0] frac_sum;
-  frac_t                       frac_ahead_q;
-  logic                        carry_q;
-  ns_sum_t                     addend_q;
-  ns_sum_t                     addend_up_q;
-  ns_sum_t                     addend_down_q;
-  logic                        set_q;
-  sec_t                        set_sec_q;
-  ns_t                         set_ns_q;
+  incr_t    incr_q;
+  incr_t    incr_next;
+  incr_ns_t incr_ns;
+  ns_sum_t  step_ns;
+  frac_t    frac_base;
+  frac_t    frac_next;
+  logic     frac_carry;
+  frac_t    frac_ahead_q;
+  logic     carry_q;
+  ns_sum_t  addend_q;
+  ns_sum_t  addend_up_q;
+  ns_sum_t  addend_down_q;
+  logic     set_q;
+  sec_t     set_sec_q;
+  ns_t      set_ns_q;
 
   assign incr_next = ctrl.cmd_rate ? ctrl.incr : incr_q;
-  assign incr_ns = incr_next[TOD_INCR_BITS-1:TOD_FRAC_BITS];
-  assign step_ns = ctrl.cmd_step && !ctrl.cmd_set ? ns_sum_t'(signed'(ctrl.step)) : '0;
+  assign incr_ns   = incr_next[TOD_INCR_BITS-1:TOD_FRAC_BITS];
+  assign step_ns   = ctrl.cmd_step && !ctrl.cmd_set ? ns_sum_t'(signed'(ctrl.step)) : '0;
   assign frac_base = set_q ? '0 : frac_ahead_q;
 
-  // fraction sum with a carry select on its upper half
-  assign frac_low_sum = {1'b0, frac_base[FRAC_LOW_BITS-1:0]} + {1'b0, incr_next[FRAC_LOW_BITS-1:0]};
-  assign frac_high_sum = {1'b0, frac_base[TOD_FRAC_BITS-1:FRAC_LOW_BITS]} +
-      {1'b0, incr_next[TOD_FRAC_BITS-1:FRAC_LOW_BITS]};
-  assign frac_high_sum_carry = {1'b0, frac_base[TOD_FRAC_BITS-1:FRAC_LOW_BITS]} +
-      {1'b0, incr_next[TOD_FRAC_BITS-1:FRAC_LOW_BITS]} + 1'b1;
-  assign frac_sum = {
-    frac_low_sum[FRAC_LOW_BITS] ? frac_high_sum_carry : frac_high_sum,
-    frac_low_sum[FRAC_LOW_BITS-1:0]
-  };
+  hbl_carry_select_adder #(
+      .WIDTH    (TOD_FRAC_BITS),
+      .LOW_WIDTH(FRAC_LOW_BITS)
+  ) u_frac_adder (
+      .augend   (frac_base),
+      .addend   (incr_next[TOD_FRAC_BITS-1:0]),
+      .carry_in (1'b0),
+      .sum      (frac_next),
+      .carry_out(frac_carry)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,8 +156,8 @@ module hbl_tod #(
       set_ns_q      <= '0;
     end else begin
       incr_q        <= incr_next;
-      frac_ahead_q  <= frac_sum[TOD_FRAC_BITS-1:0];
-      carry_q       <= frac_sum[TOD_FRAC_BITS];
+      frac_ahead_q  <= frac_next;
+      carry_q       <= frac_carry;
       addend_q      <= step_ns + ns_sum_t'(incr_ns);
       addend_up_q   <= step_ns + {MINUS_BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
       addend_down_q <= step_ns + {BILLION[NS_SUM_BITS-1:INCR_NS_BITS], incr_ns};
@@ -182,22 +171,33 @@ module hbl_tod #(
 
   // stage 2: time and pps
 
-  ns_wrap_t time_wrap;
-  ns_t      ns_next;
-  sec_t     sec_next;
+  ns_sums_t             time_addend;
+  ns_sums_t             time_sum;
+  logic     [WRAPS-1:0] time_carry_unused;
+  ns_wrap_t             time_wrap;
+  ns_t                  ns_next;
+  sec_t                 sec_next;
 
-  assign ns_next = time_wrap.ns;
+  assign time_addend[WRAP_UP] = addend_up_q;
+  assign time_addend[WRAP_LEVEL] = addend_q;
+  assign time_addend[WRAP_DOWN] = addend_down_q;
 
-  assign time_wrap = settle(
-      add_ns(
-          now.ns, addend_up_q, carry_q
-      ),
-      add_ns(
-          now.ns, addend_q, carry_q
-      ),
-      ns_t'(add_ns(
-          now.ns, addend_down_q, carry_q))
-  );
+  // The time update closes on itself in one edge, so its sums carry select.
+  for (genvar i = 0; i < WRAPS; i++) begin : g_time_ns
+    hbl_carry_select_adder #(
+        .WIDTH    (NS_SUM_BITS),
+        .LOW_WIDTH(NS_LOW_BITS)
+    ) u_adder (
+        .augend   (ns_sum_t'(now.ns)),
+        .addend   (time_addend[i]),
+        .carry_in (carry_q),
+        .sum      (time_sum[i]),
+        .carry_out(time_carry_unused[i])
+    );
+  end
+
+  assign time_wrap = settle(time_sum);
+  assign ns_next   = time_wrap.ns;
 
   always_comb begin
     sec_next = now.sec;
@@ -375,17 +375,33 @@ module hbl_tod #(
 
   // arrival stage 4: nanoseconds and seconds
 
+  ns_sums_t arrival_addend;
+  ns_sums_t arrival_sum;
+  logic [WRAPS-1:0] arrival_carry_unused;
   ns_wrap_t arrival_wrap;
   sec_t arrival_sec;
   hbl_tod_time_t arrival_q;
   logic arrival_valid_q;
   logic [FRAME_TAG_BITS-1:0] arrival_tag_q;
 
-  assign arrival_wrap = settle(
-      ns_sum_t'(base_ns_q) + adjust_up_q + ns_sum_t'(base_carry_q),
-      ns_sum_t'(base_ns_q) + adjust_q + ns_sum_t'(base_carry_q),
-      ns_t'(ns_sum_t'(base_ns_q) + adjust_down_q + ns_sum_t'(base_carry_q))
-  );
+  assign arrival_addend[WRAP_UP] = adjust_up_q;
+  assign arrival_addend[WRAP_LEVEL] = adjust_q;
+  assign arrival_addend[WRAP_DOWN] = adjust_down_q;
+
+  for (genvar i = 0; i < WRAPS; i++) begin : g_arrival_ns
+    hbl_carry_select_adder #(
+        .WIDTH    (NS_SUM_BITS),
+        .LOW_WIDTH(NS_LOW_BITS)
+    ) u_adder (
+        .augend   (ns_sum_t'(base_ns_q)),
+        .addend   (arrival_addend[i]),
+        .carry_in (base_carry_q),
+        .sum      (arrival_sum[i]),
+        .carry_out(arrival_carry_unused[i])
+    );
+  end
+
+  assign arrival_wrap = settle(arrival_sum);
 
   always_comb begin
     arrival_sec = base_sec_q;
@@ -514,7 +530,9 @@ module hbl_tod #(
     frame_info.ponid,
     frame_info.ponid_ok,
     sync_status.los,
-    sync_status.bit_offset
+    sync_status.bit_offset,
+    time_carry_unused,
+    arrival_carry_unused
   };
 
   initial begin

@@ -19,6 +19,7 @@ rtl/hbl_rs_decoder.sv
 rtl/hbl_rs_encoder.sv
 rtl/hbl_ds_delivery.sv
 rtl/hbl_ds_stats.sv
+rtl/hbl_carry_select_adder.sv
 rtl/hbl_tod.sv
 rtl/hbl_us_timebase.sv
 rtl/hbl_us_frame_table.sv
