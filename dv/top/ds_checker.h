@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 #include "hbl_model.h"
 
@@ -42,12 +43,6 @@ inline const char* counter_name(unsigned index) {
                                         "PSYNC_MISSED",      "SFC_HEC_FAILS",   "PONID_HEC_FAILS",
                                         "SFC_JUMPS",         "BER_LAST"};
   return index < 11 ? names[index] : "?";
-}
-
-inline std::string hex_text(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
 }
 
 inline std::string event_list(uint32_t mask) {
@@ -97,7 +92,7 @@ class DsChecker {
     if (!codewords.empty() && !stopped_) {
       const PredictedCodeword& first = codewords.front();
       fail_once("missing " + std::to_string(codewords.size()) + " predicted codewords, first frame " +
-                std::to_string(first.frame_seq) + " SFC " + hex_text(first.sfc) + " codeword " +
+                std::to_string(first.frame_seq) + " SFC " + hex(first.sfc) + " codeword " +
                 std::to_string(first.cw_index) + " word " + std::to_string(beat_index_));
     }
     if (in_frame_) fail_once("stream ended inside a frame (no TLAST after cw_index " + std::to_string(last_cw_) + ")");
@@ -112,9 +107,9 @@ class DsChecker {
  private:
   std::string describe(const AxiBeat& b) const {
     std::ostringstream out;
-    out << "cycle " << b.cycle << " cw_index " << b.cw_index << " data " << hex_text(b.data) << " sof " << b.sof
+    out << "cycle " << b.cycle << " cw_index " << b.cw_index << " data " << hex(b.data) << " sof " << b.sof
         << " last " << b.last << " truncated " << b.truncated << " uncorrectable " << b.uncorrectable
-        << " corrected " << b.corrected << " sfc " << hex_text(b.sfc);
+        << " corrected " << b.corrected << " sfc " << hex(b.sfc);
     return out.str();
   }
 
@@ -209,9 +204,9 @@ class DsChecker {
       return;
     }
     std::ostringstream diff;
-    if (b.data != e.data) diff << " data " << hex_text(e.data) << "/" << hex_text(b.data);
+    if (b.data != e.data) diff << " data " << hex(e.data) << "/" << hex(b.data);
     if (b.last != e.last) diff << " last " << e.last << "/" << b.last;
-    if (b.sfc != e.sfc) diff << " sfc " << hex_text(e.sfc) << "/" << hex_text(b.sfc);
+    if (b.sfc != e.sfc) diff << " sfc " << hex(e.sfc) << "/" << hex(b.sfc);
     if (b.cw_index != e.cw_index) diff << " cw_index " << e.cw_index << "/" << b.cw_index;
     if (b.corrected != e.corrected) diff << " corrected " << e.corrected << "/" << b.corrected;
     if (b.uncorrectable != e.uncorrectable) diff << " uncorrectable " << e.uncorrectable << "/" << b.uncorrectable;
@@ -219,7 +214,7 @@ class DsChecker {
     if (b.sof != e.sof) diff << " sof " << e.sof << "/" << b.sof;
     if (diff.str().empty()) return;
     fail_once("beat differs from the model (expected/seen) in frame " + std::to_string(cw.frame_seq) + " SFC " +
-              hex_text(cw.sfc) + " codeword " + std::to_string(cw.cw_index) + " word " + std::to_string(beat_index_) +
+              hex(cw.sfc) + " codeword " + std::to_string(cw.cw_index) + " word " + std::to_string(beat_index_) +
               " at cycle " + std::to_string(b.cycle) + ":" + diff.str());
     if (++mismatches_ >= 4) {
       // the streams are out of step, further beats would only repeat this
@@ -392,7 +387,7 @@ class DsBench {
 
   uint32_t read(uint32_t address) {
     uint32_t value = 0;
-    if (h.apb_read(address, value)) h.fail("ds: read of " + hex_text(address) + " failed");
+    if (h.apb_read(address, value)) h.fail("ds: read of " + hex(address) + " failed");
     return value;
   }
 
@@ -462,11 +457,11 @@ class DsBench {
     ponid |= uint64_t(ponid_hi & 0x7FFFF) << 32;
     bool known = (ponid_hi >> 31) & 1;
     if (sfc != predictor.last_sfc()) {
-      h.fail("ds: SFC register " + hex_text(sfc) + ", model " + hex_text(predictor.last_sfc()));
+      h.fail("ds: SFC register " + hex(sfc) + ", model " + hex(predictor.last_sfc()));
     }
     if (known != predictor.ponid_known() || (known && ponid != predictor.ponid())) {
-      h.fail("ds: PON-ID register " + hex_text(ponid) + " known " + std::to_string(known) + ", model " +
-             hex_text(predictor.ponid()) + " known " + std::to_string(predictor.ponid_known()));
+      h.fail("ds: PON-ID register " + hex(ponid) + " known " + std::to_string(known) + ", model " +
+             hex(predictor.ponid()) + " known " + std::to_string(predictor.ponid_known()));
     }
   }
 

@@ -311,12 +311,6 @@ uint32_t RegsModel::bank_value(unsigned bank, uint32_t offset) const {
   return found == banks_[bank & 1].end() ? 0 : found->second;
 }
 
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof(text), "0x%08X", value);
-  return text;
-}
-
 void RegsChecker::check_wait_states(uint32_t address) {
   const RegInfo* info = find_register(address);
   if (!info || info->domain != Domain::kApb) return;

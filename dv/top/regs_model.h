@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 
 namespace regs {
@@ -277,7 +278,6 @@ class RegsChecker {
   RegsModel& m_;
 };
 
-std::string hex(uint32_t value);
 
 }  // namespace regs
 

@@ -237,7 +237,7 @@ HBL_TEST(probe_back_loss_edges) {
     uint32_t flags = bench.read(kRegStatsStatus);
     uint32_t model_flags = uint32_t(bench.predictor.sf()) | (uint32_t(bench.predictor.sd()) << 1);
     if (flags != model_flags) {
-      h.fail(where + ": STATS_STATUS " + hex_text(flags) + ", model " + hex_text(model_flags));
+      h.fail(where + ": STATS_STATUS " + hex(flags) + ", model " + hex(model_flags));
     }
     bench.expect_sync_status(0, -1, false, where);
   }
@@ -394,7 +394,7 @@ HBL_TEST(probe_back_ber_thresholds) {
                                      std::to_string(want_ber));
     uint32_t want_status = uint32_t(want_sf) | (uint32_t(want_sd) << 1);
     if ((status & 3) != want_status || (status & ~3u)) {
-      h.fail(where + ": STATS_STATUS " + hex_text(status) + ", expected " + hex_text(want_status));
+      h.fail(where + ": STATS_STATUS " + hex(status) + ", expected " + hex(want_status));
     }
     if (delivered + discarded_count != counted) {
       h.fail(where + ": FRAMES_DELIVERED " + std::to_string(delivered) + " + FRAMES_DISCARDED " +
@@ -406,8 +406,8 @@ HBL_TEST(probe_back_ber_thresholds) {
     }
     bool want_irq = (irq_status & enable) != 0;
     if (irq_level != want_irq) {
-      h.fail(where + ": irq " + std::to_string(irq_level) + " with IRQ_STATUS " + hex_text(irq_status) +
-             " and IRQ_ENABLE " + hex_text(enable));
+      h.fail(where + ": irq " + std::to_string(irq_level) + " with IRQ_STATUS " + hex(irq_status) +
+             " and IRQ_ENABLE " + hex(enable));
     }
     if (irq_status & kStatsEvents) h.apb_write(kRegIrqStatus, irq_status & kStatsEvents);
     if (bench.read(kRegIrqStatus) & kStatsEvents) h.fail(where + ": statistics events not cleared by W1C");
@@ -547,7 +547,7 @@ HBL_TEST(probe_back_apb_traffic) {
       bench.read(readable[h.random_below(readable.size())]);
     } else if (kind < 50) {
       uint32_t address = read_only[h.random_below(read_only.size())];
-      if (h.apb_write(address, uint32_t(h.random()))) h.fail("write to read-only " + hex_text(address) + " failed");
+      if (h.apb_write(address, uint32_t(h.random()))) h.fail("write to read-only " + hex(address) + " failed");
     } else if (kind < 58) {
       // configuration rewritten with the value it holds
       switch (h.random_below(5)) {
@@ -603,9 +603,9 @@ HBL_TEST(probe_back_apb_traffic) {
       // SFC reads 0 until the first PSBd in sync
       bool before_sync = pair == 0 && last_pair == 0;
       if (!before_sync && std::find(sent.begin(), sent.end(), pair) == sent.end()) {
-        h.fail("SFC pair " + hex_text(pair) + " read with SFC_LO first is not an SFC that was sent");
+        h.fail("SFC pair " + hex(pair) + " read with SFC_LO first is not an SFC that was sent");
       }
-      if (pair < last_pair) h.fail("SFC pair " + hex_text(pair) + " after " + hex_text(last_pair));
+      if (pair < last_pair) h.fail("SFC pair " + hex(pair) + " after " + hex(last_pair));
       last_pair = std::max(last_pair, pair);
     }
   }
@@ -691,7 +691,7 @@ HBL_TEST(probe_back_line_reset) {
     }
     uint32_t status = 0;
     h.apb_read(kRegStatsStatus, status);
-    if (status) h.fail(where + "STATS_STATUS " + hex_text(status) + " after the line reset");
+    if (status) h.fail(where + "STATS_STATUS " + hex(status) + " after the line reset");
     h.run_line_cycles(500);
 
     // a fresh lock checked against a fresh model
@@ -747,8 +747,8 @@ HBL_TEST(probe_back_irq_w1c) {
     // sample, which can only raise irq
     bool expected = (status & enable) != 0;
     if (h.irq() != expected && !(h.irq() && (enable & uncorrectable))) {
-      h.fail(where + ": irq " + std::to_string(h.irq()) + " with IRQ_STATUS " + hex_text(status) +
-             " and IRQ_ENABLE " + hex_text(enable));
+      h.fail(where + ": irq " + std::to_string(h.irq()) + " with IRQ_STATUS " + hex(status) +
+             " and IRQ_ENABLE " + hex(enable));
     }
   };
 

@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 #include "tod_model.h"
 #include "tod_regs.h"
@@ -30,12 +31,6 @@ constexpr uint64_t kQuietBefore = 2000;
 constexpr uint64_t kQuietAfter = 600;
 // the capture outcome is read this long after the frame's PSync edge
 constexpr uint64_t kSettle = 3000;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 struct FramePlan {
   uint64_t sfc = 0;

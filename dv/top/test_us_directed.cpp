@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 #include "us_env.h"
 
@@ -19,14 +20,6 @@ constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kCdcLineStopped = 1u << 3;
 constexpr uint32_t kCdcStopped = 1u << 4;
 constexpr unsigned kStopDetectPclk = 32;
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
-  return text;
-}
 
 uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
   lo = std::max(lo, base);

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 #include "tod_model.h"
 #include "tod_regs.h"
@@ -16,14 +17,6 @@
 using namespace us;
 
 namespace {
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
-  return text;
-}
 
 struct Setup {
   unsigned lead = 64, lag = 64;

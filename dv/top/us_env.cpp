@@ -7,12 +7,6 @@ namespace us {
 
 namespace {
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
-  return text;
-}
-
 // word bits covering upstream bits lo..hi of a word whose bit W-1 is `base`
 uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
   lo = std::max(lo, base);
