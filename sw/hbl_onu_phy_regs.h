@@ -323,10 +323,12 @@
 #define HBL_TOD_SET_NS_NS_SHIFT       0u
 #define HBL_TOD_SET_NS_NS_MASK        0x3FFFFFFFu
 
-/* TOD_STEP, signed ns; a magnitude above HBL_TOD_NS_MAX is stored as it */
+/* TOD_STEP, signed ns; a magnitude above HBL_TOD_STEP_MAX is stored as it,
+   with its sign */
 
 #define HBL_TOD_STEP_STEP_SHIFT       0u
 #define HBL_TOD_STEP_STEP_MASK        0xFFFFFFFFu
+#define HBL_TOD_STEP_MAX              999999000u
 
 /* TOD_CAP_SFC_LO and TOD_CAP_SFC_HI */
 
