@@ -19,23 +19,24 @@ namespace ds {
 
 using namespace hbl_model;
 
-constexpr uint32_t kRegSyncCtrl = 0x100;
-constexpr uint32_t kRegLosCtrl = 0x104;
-constexpr uint32_t kRegSyncStatus = 0x108;
-constexpr uint32_t kRegSfcLo = 0x110;
-constexpr uint32_t kRegSfcHi = 0x114;
-constexpr uint32_t kRegPonidLo = 0x118;
-constexpr uint32_t kRegPonidHi = 0x11C;
-constexpr uint32_t kRegIrqStatus = 0x120;
-constexpr uint32_t kRegBerInterval = 0x140;
-constexpr uint32_t kRegSfSet = 0x144;
-constexpr uint32_t kRegSfClear = 0x148;
-constexpr uint32_t kRegSdSet = 0x14C;
-constexpr uint32_t kRegSdClear = 0x150;
-constexpr uint32_t kRegStatsStatus = 0x154;
-constexpr uint32_t kRegSnapshot = 0x158;
-constexpr uint32_t kRegCounters = 0x180;
-constexpr uint32_t kAllEvents = 0x7FFF;
+constexpr uint32_t kRegSyncCtrl = HBL_SYNC_CTRL_OFFSET;
+constexpr uint32_t kRegLosCtrl = HBL_LOS_CTRL_OFFSET;
+constexpr uint32_t kRegSyncStatus = HBL_SYNC_STATUS_OFFSET;
+constexpr uint32_t kRegSfcLo = HBL_SFC_LO_OFFSET;
+constexpr uint32_t kRegSfcHi = HBL_SFC_HI_OFFSET;
+constexpr uint32_t kRegPonidLo = HBL_PONID_LO_OFFSET;
+constexpr uint32_t kRegPonidHi = HBL_PONID_HI_OFFSET;
+constexpr uint32_t kRegIrqStatus = HBL_IRQ_STATUS_OFFSET;
+constexpr uint32_t kRegBerInterval = HBL_BER_INTERVAL_OFFSET;
+constexpr uint32_t kRegSfSet = HBL_SF_SET_OFFSET;
+constexpr uint32_t kRegSfClear = HBL_SF_CLEAR_OFFSET;
+constexpr uint32_t kRegSdSet = HBL_SD_SET_OFFSET;
+constexpr uint32_t kRegSdClear = HBL_SD_CLEAR_OFFSET;
+constexpr uint32_t kRegStatsStatus = HBL_STATS_STATUS_OFFSET;
+constexpr uint32_t kRegSnapshot = HBL_SNAPSHOT_OFFSET;
+constexpr uint32_t kRegCounters = HBL_CORRECTED_SYMBOLS_OFFSET;
+// the downstream events, SYNC_GAINED to INTERVAL_DONE
+constexpr uint32_t kAllEvents = (HBL_IRQ_INTERVAL_DONE << 1) - 1;
 
 inline const char* counter_name(unsigned index) {
   static const char* const names[11] = {"CORRECTED_SYMBOLS", "CORRECTED_BITS", "UNCORRECTABLE_CWS",
@@ -349,7 +350,7 @@ class DsBench {
 
   void write_sync_config(const SyncConfig& config) {
     if (h.apb_write(kRegSyncCtrl, config.to_register())) h.fail("ds: SYNC_CTRL write failed");
-    if (h.apb_write(kRegLosCtrl, config.los_run & 0xFFFF)) h.fail("ds: LOS_CTRL write failed");
+    if (h.apb_write(kRegLosCtrl, config.los_run & HBL_LOS_CTRL_LOS_RUN_MASK)) h.fail("ds: LOS_CTRL write failed");
     compat_ = config.compat;
     SyncConfig stored = config;
     stored.psync_dist = std::min(stored.psync_dist, 4u);
@@ -404,9 +405,9 @@ class DsBench {
   // SYNC_STATUS against the expected state, offset (when given) and loss flag
   void expect_sync_status(unsigned state, int offset, bool los, const std::string& where) {
     uint32_t status = read(kRegSyncStatus);
-    unsigned seen_state = status & 3;
-    bool seen_los = (status >> 4) & 1;
-    unsigned seen_offset = (status >> 8) & 0x3F;
+    unsigned seen_state = HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE);
+    bool seen_los = HBL_FIELD_GET(status, HBL_SYNC_STATUS_LOS);
+    unsigned seen_offset = HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET);
     if (seen_state != state || seen_los != los || (offset >= 0 && seen_offset != unsigned(offset))) {
       h.fail("ds: SYNC_STATUS " + where + " is state " + std::to_string(seen_state) + " los " +
              std::to_string(seen_los) + " offset " + std::to_string(seen_offset) + ", expected state " +
@@ -429,8 +430,9 @@ class DsBench {
       h.fail("ds: IRQ_STATUS " + event_list(status) + ", model " + event_list(expected));
     }
     if (predictor.ponid_known() || predictor.frames_in_sync() > 0) check_psbd_registers();
-    uint32_t stats = read(kRegStatsStatus) & 3;
-    uint32_t expected_stats = uint32_t(predictor.sf()) | (uint32_t(predictor.sd()) << 1);
+    uint32_t stats = read(kRegStatsStatus) & (HBL_STATS_STATUS_SF_MASK | HBL_STATS_STATUS_SD_MASK);
+    uint32_t expected_stats =
+        HBL_FIELD_SET(HBL_STATS_STATUS_SF, predictor.sf()) | HBL_FIELD_SET(HBL_STATS_STATUS_SD, predictor.sd());
     if (stats != expected_stats) {
       h.fail("ds: STATS_STATUS " + std::to_string(stats) + ", model " + std::to_string(expected_stats));
     }
@@ -438,7 +440,7 @@ class DsBench {
   }
 
   void check_counters() {
-    if (h.apb_write(kRegSnapshot, 1)) h.fail("ds: SNAPSHOT write failed");
+    if (h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK)) h.fail("ds: SNAPSHOT write failed");
     auto expected = predictor.counters().as_array();
     for (unsigned i = 0; i < expected.size(); ++i) {
       uint32_t value = read(kRegCounters + 4 * i);
@@ -451,11 +453,11 @@ class DsBench {
 
   void check_psbd_registers() {
     uint64_t sfc = read(kRegSfcLo);
-    sfc |= uint64_t(read(kRegSfcHi) & 0x7FFFF) << 32;
+    sfc |= uint64_t(read(kRegSfcHi) & HBL_SFC_HI_SFC_MASK) << 32;
     uint64_t ponid = read(kRegPonidLo);
     uint32_t ponid_hi = read(kRegPonidHi);
-    ponid |= uint64_t(ponid_hi & 0x7FFFF) << 32;
-    bool known = (ponid_hi >> 31) & 1;
+    ponid |= uint64_t(ponid_hi & HBL_PONID_HI_PONID_MASK) << 32;
+    bool known = HBL_FIELD_GET(ponid_hi, HBL_PONID_HI_KNOWN);
     if (sfc != predictor.last_sfc()) {
       h.fail("ds: SFC register " + hex(sfc) + ", model " + hex(predictor.last_sfc()));
     }

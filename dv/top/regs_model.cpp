@@ -19,7 +19,12 @@ const char* const kCounterNames[] = {
 
 const char* const kProfileFieldNames[kProfileFields] = {"PREAMBLE_HI", "PREAMBLE_LO", "REPEATS",
                                                         "DELIMITER_HI", "DELIMITER_LO"};
-const uint32_t kProfileFieldMasks[kProfileFields] = {kAll, kAll, 0xFF, kAll, kAll};
+const uint32_t kProfileFieldMasks[kProfileFields] = {kAll, kAll, HBL_PROFILE_REPEATS_MASK, kAll, kAll};
+
+constexpr uint32_t kSyncCtrlFields = HBL_SYNC_CTRL_COMPAT_MASK | HBL_SYNC_CTRL_PSYNC_DIST_MASK |
+                                     HBL_SYNC_CTRL_CONFIRM_COUNT_MASK | HBL_SYNC_CTRL_LOSS_COUNT_MASK;
+constexpr uint32_t kLaserCtrlFields = HBL_LASER_CTRL_LEAD_MASK | HBL_LASER_CTRL_LAG_MASK;
+constexpr uint32_t kTodCommands = kTodSet | kTodStepCommand | kTodRate | kTodArm | kTodDisarm;
 
 }  // namespace
 
@@ -29,11 +34,12 @@ const std::vector<RegInfo>& register_map() {
     using D = Domain;
     using P = Prediction;
     std::vector<RegInfo> list = {
-        {kId, "ID", A::kReadOnly, D::kApb, 0x48424C01, 0, P::kExact},
+        {kId, "ID", A::kReadOnly, D::kApb, HBL_ID_VALUE, 0, P::kExact},
         {kBuild, "BUILD", A::kReadOnly, D::kApb, kBuildValue, 0, P::kExact},
         {kCdcStatus, "CDC_STATUS", A::kReadW1c, D::kApb, 0, kCdcTimeout | kCdcStopped, P::kExact},
-        {kSyncCtrl, "SYNC_CTRL", A::kReadWrite, D::kLine, 0x00003120, 0xF771, P::kExact},
-        {kLosCtrl, "LOS_CTRL", A::kReadWrite, D::kLine, 0x00000040, 0xFFFF, P::kExact},
+        {kSyncCtrl, "SYNC_CTRL", A::kReadWrite, D::kLine, HBL_SYNC_CTRL_RESET, kSyncCtrlFields, P::kExact},
+        {kLosCtrl, "LOS_CTRL", A::kReadWrite, D::kLine, HBL_LOS_CTRL_RESET, HBL_LOS_CTRL_LOS_RUN_MASK,
+         P::kExact},
         {kSyncStatus, "SYNC_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
         {kSfcLo, "SFC_LO", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
         {kSfcHi, "SFC_HI", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
@@ -41,35 +47,39 @@ const std::vector<RegInfo>& register_map() {
         {kPonidHi, "PONID_HI", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
         {kIrqStatus, "IRQ_STATUS", A::kReadW1c, D::kLine, 0, kEvAll, P::kQuietLine},
         {kIrqEnable, "IRQ_ENABLE", A::kReadWrite, D::kLine, 0, kEvAll, P::kExact},
-        {kBerInterval, "BER_INTERVAL", A::kReadWrite, D::kLine, 0x00001F40, 0xFFFF, P::kExact},
-        {kSfSet, "SF_SET", A::kReadWrite, D::kLine, kAll, kAll, P::kExact},
-        {kSfClear, "SF_CLEAR", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
-        {kSdSet, "SD_SET", A::kReadWrite, D::kLine, kAll, kAll, P::kExact},
-        {kSdClear, "SD_CLEAR", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
+        {kBerInterval, "BER_INTERVAL", A::kReadWrite, D::kLine, HBL_BER_INTERVAL_RESET,
+         HBL_BER_INTERVAL_FRAMES_MASK, P::kExact},
+        {kSfSet, "SF_SET", A::kReadWrite, D::kLine, HBL_SF_SET_RESET, kAll, P::kExact},
+        {kSfClear, "SF_CLEAR", A::kReadWrite, D::kLine, HBL_SF_CLEAR_RESET, kAll, P::kExact},
+        {kSdSet, "SD_SET", A::kReadWrite, D::kLine, HBL_SD_SET_RESET, kAll, P::kExact},
+        {kSdClear, "SD_CLEAR", A::kReadWrite, D::kLine, HBL_SD_CLEAR_RESET, kAll, P::kExact},
         {kStatsStatus, "STATS_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
-        {kSnapshot, "SNAPSHOT", A::kWriteOnly, D::kLine, 0, 0x1, P::kExact},
-        {kUsCtrl, "US_CTRL", A::kReadWrite, D::kLine, 0, 0x1, P::kExact},
-        {kEqDelay, "EQ_DELAY", A::kReadWrite, D::kLine, 0, 0x7FFFFF, P::kExact},
-        {kResponseTime, "RESPONSE_TIME", A::kReadWrite, D::kLine, 0x000550CD, 0xFFFFF,
+        {kSnapshot, "SNAPSHOT", A::kWriteOnly, D::kLine, 0, HBL_SNAPSHOT_TAKE_MASK, P::kExact},
+        {kUsCtrl, "US_CTRL", A::kReadWrite, D::kLine, HBL_US_CTRL_RESET, HBL_US_CTRL_ENABLE_MASK, P::kExact},
+        {kEqDelay, "EQ_DELAY", A::kReadWrite, D::kLine, HBL_EQ_DELAY_RESET, HBL_EQ_DELAY_EQ_DELAY_MASK,
          P::kExact},
-        {kLaserCtrl, "LASER_CTRL", A::kReadWrite, D::kLine, 0x00400040, 0x0FFF0FFF, P::kExact},
-        {kIssueLead, "ISSUE_LEAD", A::kReadWrite, D::kLine, 0x00002000, 0xFFFFF, P::kExact},
-        {kProfileCount, "PROFILE_COUNT", A::kReadWrite, D::kLine, kProfiles, 0xF, P::kExact},
+        {kResponseTime, "RESPONSE_TIME", A::kReadWrite, D::kLine, HBL_RESPONSE_TIME_RESET,
+         HBL_RESPONSE_TIME_RESPONSE_MASK, P::kExact},
+        {kLaserCtrl, "LASER_CTRL", A::kReadWrite, D::kLine, HBL_LASER_CTRL_RESET, kLaserCtrlFields, P::kExact},
+        {kIssueLead, "ISSUE_LEAD", A::kReadWrite, D::kLine, HBL_ISSUE_LEAD_RESET, HBL_ISSUE_LEAD_ISSUE_LEAD_MASK,
+         P::kExact},
+        {kProfileCount, "PROFILE_COUNT", A::kReadWrite, D::kLine, kProfiles, HBL_PROFILE_COUNT_COUNT_MASK,
+         P::kExact},
         {kUsStatus, "US_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
         // active follows the commits; pending is 0 with no grant
         {kProfileBank, "PROFILE_BANK", A::kCommand, D::kLine, 0, kBankCommit, P::kQuietLine},
-        {kTodCtrl, "TOD_CTRL", A::kWriteOnly, D::kLine, 0, 0x1F, P::kExact},
+        {kTodCtrl, "TOD_CTRL", A::kWriteOnly, D::kLine, 0, kTodCommands, P::kExact},
         {kTodSecLo, "TOD_SEC_LO", A::kReadOnly, D::kLine, 0, 0, P::kUnused},
         {kTodSecHi, "TOD_SEC_HI", A::kReadOnly, D::kLine, 0, 0, P::kUnused},
         {kTodNs, "TOD_NS", A::kReadOnly, D::kLine, 0, 0, P::kUnused},
-        {kTodIncrLo, "TOD_INCR_LO", A::kReadWrite, D::kLine, kBuildValue, kAll, P::kExact},
-        {kTodIncrHi, "TOD_INCR_HI", A::kReadWrite, D::kLine, kBuildValue, 0xFFFF, P::kExact},
-        {kTodSetSecLo, "TOD_SET_SEC_LO", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
-        {kTodSetSecHi, "TOD_SET_SEC_HI", A::kReadWrite, D::kLine, 0, 0xFFFF, P::kExact},
-        {kTodSetNs, "TOD_SET_NS", A::kReadWrite, D::kLine, 0, 0x3FFFFFFF, P::kExact},
-        {kTodStep, "TOD_STEP", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
-        {kTodCapSfcLo, "TOD_CAP_SFC_LO", A::kReadWrite, D::kLine, 0, kAll, P::kExact},
-        {kTodCapSfcHi, "TOD_CAP_SFC_HI", A::kReadWrite, D::kLine, 0, 0x7FFFF, P::kExact},
+        {kTodIncrLo, "TOD_INCR_LO", A::kReadWrite, D::kLine, kBuildValue, HBL_TOD_INCR_LO_INCR_MASK, P::kExact},
+        {kTodIncrHi, "TOD_INCR_HI", A::kReadWrite, D::kLine, kBuildValue, HBL_TOD_INCR_HI_INCR_MASK, P::kExact},
+        {kTodSetSecLo, "TOD_SET_SEC_LO", A::kReadWrite, D::kLine, 0, HBL_TOD_SET_SEC_LO_SEC_MASK, P::kExact},
+        {kTodSetSecHi, "TOD_SET_SEC_HI", A::kReadWrite, D::kLine, 0, HBL_TOD_SET_SEC_HI_SEC_MASK, P::kExact},
+        {kTodSetNs, "TOD_SET_NS", A::kReadWrite, D::kLine, 0, HBL_TOD_SET_NS_NS_MASK, P::kExact},
+        {kTodStep, "TOD_STEP", A::kReadWrite, D::kLine, 0, HBL_TOD_STEP_STEP_MASK, P::kExact},
+        {kTodCapSfcLo, "TOD_CAP_SFC_LO", A::kReadWrite, D::kLine, 0, HBL_TOD_CAP_SFC_LO_SFC_MASK, P::kExact},
+        {kTodCapSfcHi, "TOD_CAP_SFC_HI", A::kReadWrite, D::kLine, 0, HBL_TOD_CAP_SFC_HI_SFC_MASK, P::kExact},
         // armed follows arm and disarm; done, missed and the captured time
         // stay 0 without a frame in sync
         {kTodCapStatus, "TOD_CAP_STATUS", A::kReadOnly, D::kLine, 0, 0, P::kQuietLine},
@@ -115,8 +125,9 @@ std::string register_name(uint32_t address) {
 }
 
 uint32_t build_value(int width, bool xgspon) {
-  return static_cast<uint32_t>(width) | (xgspon ? 1u << 8 : 0) | (kMaxEqdFrames << 12) |
-         (kProfiles << 16) | (kMaxPsyncDist << 20) | (kMaxGrants << 24);
+  return HBL_FIELD_SET(HBL_BUILD_WIDTH, width) | (xgspon ? HBL_BUILD_XGSPON_MASK : 0) |
+         HBL_FIELD_SET(HBL_BUILD_MAX_EQD_FRAMES, kMaxEqdFrames) | HBL_FIELD_SET(HBL_BUILD_PROFILES, kProfiles) |
+         HBL_FIELD_SET(HBL_BUILD_MAX_PSYNC_DIST, kMaxPsyncDist) | HBL_FIELD_SET(HBL_BUILD_MAX_GRANTS, kMaxGrants);
 }
 
 uint64_t tod_incr_reset(int width) { return width == 32 ? kTodIncrW32 : kTodIncrW64; }
@@ -169,8 +180,9 @@ uint32_t RegsModel::write_value(uint32_t offset, uint32_t data) {
   uint32_t value = data & info->write_mask;
   switch (info->offset) {
     case kSyncCtrl: {
-      const uint32_t distance = (value >> 4) & 0x7;
-      if (distance > kMaxPsyncDist) value = (value & ~0x70u) | (kMaxPsyncDist << 4);
+      const uint32_t distance = HBL_FIELD_GET(value, HBL_SYNC_CTRL_PSYNC_DIST);
+      if (distance > kMaxPsyncDist)
+        value = (value & ~HBL_SYNC_CTRL_PSYNC_DIST_MASK) | HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, kMaxPsyncDist);
       break;
     }
     case kEqDelay:
@@ -275,10 +287,10 @@ Expect RegsModel::expect_read(uint32_t address) const {
       expect.compare = 0;
       break;
     case kTodSecHi:
-      expect.compare = 0xFFFF0000;
+      expect.compare = ~HBL_TOD_SEC_HI_SEC_MASK;
       break;
     case kTodNs:
-      expect.compare = 0xC0000000;
+      expect.compare = ~HBL_TOD_NS_NS_MASK;
       break;
     case kTodCapStatus:
       expect.value = armed_ ? kCapArmed : 0;

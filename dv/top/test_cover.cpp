@@ -25,7 +25,7 @@ void drive_quiet_line(Harness& h, RegsModel& model) {
 }
 
 uint32_t with_psync_dist(uint32_t sync_ctrl, uint32_t distance) {
-  return (sync_ctrl & ~0x70u) | (distance << 4);
+  return (sync_ctrl & ~HBL_SYNC_CTRL_PSYNC_DIST_MASK) | HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, distance);
 }
 
 }  // namespace

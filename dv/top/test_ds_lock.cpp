@@ -114,9 +114,9 @@ HBL_TEST(ds_psync_distance) {
   DsBench bench(h, unsigned(h.random_below(width)));
 
   // a distance above the build maximum is stored as the maximum
-  if (h.apb_write(kRegSyncCtrl, 0x70)) h.fail("ds: SYNC_CTRL write failed");
-  uint32_t stored = bench.read(kRegSyncCtrl);
-  if (((stored >> 4) & 7) != 4) h.fail("ds: psync_dist 7 reads back as " + std::to_string((stored >> 4) & 7));
+  if (h.apb_write(kRegSyncCtrl, HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, 7))) h.fail("ds: SYNC_CTRL write failed");
+  uint32_t stored = HBL_FIELD_GET(bench.read(kRegSyncCtrl), HBL_SYNC_CTRL_PSYNC_DIST);
+  if (stored != 4) h.fail("ds: psync_dist 7 reads back as " + std::to_string(stored));
 
   bench.line.add_noise(uint64_t(width) * 400);
   uint64_t sfc = h.random() & kFieldMask;

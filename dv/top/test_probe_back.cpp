@@ -12,8 +12,9 @@ using namespace ds;
 namespace {
 
 constexpr uint64_t kPonid = 0x0A5F0C3E19D27ull;
-constexpr uint32_t kRegIrqEnable = 0x124;
-constexpr uint32_t kStatsEvents = 0x7C00;
+constexpr uint32_t kRegIrqEnable = HBL_IRQ_ENABLE_OFFSET;
+constexpr uint32_t kStatsEvents =
+    HBL_IRQ_SF_SET | HBL_IRQ_SF_CLEAR | HBL_IRQ_SD_SET | HBL_IRQ_SD_CLEAR | HBL_IRQ_INTERVAL_DONE;
 
 constexpr unsigned kCorrectedSymbols = 0;
 constexpr unsigned kCorrectedBits = 1;
@@ -63,7 +64,7 @@ void finish_without_stats_events(DsBench& bench, bool check_ber_last) {
   bench.serdes.add_loss(bench.serdes.words_since_start(), UINT64_MAX / 2, Serdes::Loss::kSdLow);
   h.run_line_cycles(4 * bench.words_per_cw() + 200);
   bench.checker.finish();
-  if (h.apb_write(kRegSnapshot, 1)) h.fail("SNAPSHOT write failed");
+  if (h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK)) h.fail("SNAPSHOT write failed");
   auto expected = bench.predictor.counters().as_array();
   for (unsigned i = 0; i < expected.size(); ++i) {
     if (i == kBerLast && !check_ber_last) continue;
@@ -235,7 +236,8 @@ HBL_TEST(probe_back_loss_edges) {
       h.fail(where + ": IRQ_STATUS " + event_list(status) + ", model " + event_list(bench.predictor.event_mask()));
     }
     uint32_t flags = bench.read(kRegStatsStatus);
-    uint32_t model_flags = uint32_t(bench.predictor.sf()) | (uint32_t(bench.predictor.sd()) << 1);
+    uint32_t model_flags = HBL_FIELD_SET(HBL_STATS_STATUS_SF, bench.predictor.sf()) |
+                           HBL_FIELD_SET(HBL_STATS_STATUS_SD, bench.predictor.sd());
     if (flags != model_flags) {
       h.fail(where + ": STATS_STATUS " + hex(flags) + ", model " + hex(model_flags));
     }
@@ -368,7 +370,7 @@ HBL_TEST(probe_back_ber_thresholds) {
     const size_t counted = k + (k + 1 < frames.size() && discarded[k + 1] ? 1 : 0);
     const size_t ended = std::min(counted / interval, expects.size());
     const std::string where = "after frame " + std::to_string(k) + " (" + std::to_string(ended) + " intervals)";
-    if (h.apb_write(kRegSnapshot, 1)) h.fail("SNAPSHOT write failed");
+    if (h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK)) h.fail("SNAPSHOT write failed");
     uint32_t ber_last = bench.read(counter_address(kBerLast));
     uint32_t delivered = bench.read(counter_address(kFramesDelivered));
     uint32_t discarded_count = bench.read(counter_address(kFramesDiscarded));
@@ -392,8 +394,9 @@ HBL_TEST(probe_back_ber_thresholds) {
     }
     if (ber_last != want_ber) h.fail(where + ": BER_LAST " + std::to_string(ber_last) + ", expected " +
                                      std::to_string(want_ber));
-    uint32_t want_status = uint32_t(want_sf) | (uint32_t(want_sd) << 1);
-    if ((status & 3) != want_status || (status & ~3u)) {
+    constexpr uint32_t kStatsFlags = HBL_STATS_STATUS_SF_MASK | HBL_STATS_STATUS_SD_MASK;
+    uint32_t want_status = HBL_FIELD_SET(HBL_STATS_STATUS_SF, want_sf) | HBL_FIELD_SET(HBL_STATS_STATUS_SD, want_sd);
+    if ((status & kStatsFlags) != want_status || (status & ~kStatsFlags)) {
       h.fail(where + ": STATS_STATUS " + hex(status) + ", expected " + hex(want_status));
     }
     if (delivered + discarded_count != counted) {
@@ -453,7 +456,7 @@ HBL_TEST(probe_back_interval_change) {
     bench.run_to_word(bench.serdes.word_of(frames[k].line_bit) + bench.words_per_frame() / 2);
   };
   auto ber_last = [&]() {
-    h.apb_write(kRegSnapshot, 1);
+    h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK);
     return bench.read(counter_address(kBerLast));
   };
   auto interval_done = [&]() {
@@ -531,12 +534,20 @@ HBL_TEST(probe_back_apb_traffic) {
   h.set_watchdog(uint64_t(kFrames + 4) * bench.words_per_frame());
   bench.serdes.start();
 
-  const std::vector<uint32_t> readable = {0x000, 0x004, 0x008, 0x100, 0x104, 0x108, 0x110, 0x114, 0x118,
-                                          0x11C, 0x120, 0x124, 0x140, 0x144, 0x148, 0x14C, 0x150, 0x154,
-                                          0x158, 0x180, 0x184, 0x188, 0x18C, 0x190, 0x194, 0x198, 0x19C,
-                                          0x1A0, 0x1A4, 0x1A8};
-  const std::vector<uint32_t> read_only = {0x000, 0x004, 0x108, 0x110, 0x114, 0x118, 0x11C, 0x154,
-                                           0x180, 0x184, 0x188, 0x18C, 0x190, 0x194, 0x1A8};
+  const std::vector<uint32_t> readable = {
+      HBL_ID_OFFSET,           HBL_BUILD_OFFSET,          HBL_CDC_STATUS_OFFSET,       HBL_SYNC_CTRL_OFFSET,
+      HBL_LOS_CTRL_OFFSET,     HBL_SYNC_STATUS_OFFSET,    HBL_SFC_LO_OFFSET,           HBL_SFC_HI_OFFSET,
+      HBL_PONID_LO_OFFSET,     HBL_PONID_HI_OFFSET,       HBL_IRQ_STATUS_OFFSET,       HBL_IRQ_ENABLE_OFFSET,
+      HBL_BER_INTERVAL_OFFSET, HBL_SF_SET_OFFSET,         HBL_SF_CLEAR_OFFSET,         HBL_SD_SET_OFFSET,
+      HBL_SD_CLEAR_OFFSET,     HBL_STATS_STATUS_OFFSET,   HBL_SNAPSHOT_OFFSET,         HBL_CORRECTED_SYMBOLS_OFFSET,
+      HBL_CORRECTED_BITS_OFFSET, HBL_UNCORRECTABLE_CWS_OFFSET, HBL_FRAMES_DELIVERED_OFFSET,
+      HBL_FRAMES_DISCARDED_OFFSET, HBL_FRAMES_TRUNCATED_OFFSET, HBL_PSYNC_MISSED_OFFSET, HBL_SFC_HEC_FAILS_OFFSET,
+      HBL_PONID_HEC_FAILS_OFFSET, HBL_SFC_JUMPS_OFFSET,    HBL_BER_LAST_OFFSET};
+  const std::vector<uint32_t> read_only = {
+      HBL_ID_OFFSET,           HBL_BUILD_OFFSET,          HBL_SYNC_STATUS_OFFSET,      HBL_SFC_LO_OFFSET,
+      HBL_SFC_HI_OFFSET,       HBL_PONID_LO_OFFSET,       HBL_PONID_HI_OFFSET,         HBL_STATS_STATUS_OFFSET,
+      HBL_CORRECTED_SYMBOLS_OFFSET, HBL_CORRECTED_BITS_OFFSET, HBL_UNCORRECTABLE_CWS_OFFSET,
+      HBL_FRAMES_DELIVERED_OFFSET, HBL_FRAMES_DISCARDED_OFFSET, HBL_FRAMES_TRUNCATED_OFFSET, HBL_BER_LAST_OFFSET};
   const uint64_t end_word = bench.serdes.word_of(frames.back().line_bit + kFrameBits - 1) + 1;
   uint64_t snapshots = 0, pairs = 0;
   uint64_t last_pair = 0;

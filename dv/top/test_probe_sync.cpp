@@ -82,7 +82,9 @@ class WordEditor {
   bool last_bit_ = false;
 };
 
-unsigned slip_count_read(DsBench& bench) { return (bench.read(kRegSyncStatus) >> 8) & 0x3F; }
+unsigned slip_count_read(DsBench& bench) {
+  return HBL_FIELD_GET(bench.read(kRegSyncStatus), HBL_SYNC_STATUS_BIT_OFFSET);
+}
 
 }  // namespace
 

@@ -70,7 +70,7 @@ uint32_t pick_data(Harness& h, uint32_t offset) {
   };
   switch (offset) {
     case kSyncCtrl:
-      data = (data & ~0x70u) | (static_cast<uint32_t>(5 + h.random_below(3)) << 4);
+      data = (data & ~HBL_SYNC_CTRL_PSYNC_DIST_MASK) | HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, 5 + h.random_below(3));
       break;
     case kEqDelay:
       data = near(kEqDelayMax);
@@ -79,7 +79,7 @@ uint32_t pick_data(Harness& h, uint32_t offset) {
       data = near(kIssueLeadMin);
       break;
     case kProfileCount:
-      data = (data & ~0xFu) | static_cast<uint32_t>(h.random_below(16));
+      data = (data & ~HBL_PROFILE_COUNT_COUNT_MASK) | static_cast<uint32_t>(h.random_below(16));
       break;
     case kTodSetNs:
       data = near(kTodNsMax + 1);
@@ -437,7 +437,7 @@ HBL_TEST(regs_traffic) {
   h.run_line_cycles(frame_words);
   const uint64_t ponid = source.ponid();
   expect(kPonidLo, static_cast<uint32_t>(ponid), "PON-ID");
-  expect(kPonidHi, static_cast<uint32_t>(ponid >> 32) | 0x80000000u, "PON-ID");
+  expect(kPonidHi, static_cast<uint32_t>(ponid >> 32) | HBL_PONID_HI_KNOWN_MASK, "PON-ID");
 
   // a snapshot copies the counters at once and they hold until the next one
   h.apb_write(kSnapshot, 1);
@@ -467,7 +467,7 @@ HBL_TEST(regs_traffic) {
     const uint32_t low = read(kSfcLo);
     const uint32_t high = read(kSfcHi);
     const uint64_t pair = (static_cast<uint64_t>(high) << 32) | low;
-    if (high & ~0x7FFFFu) h.fail("SFC_HI " + hex(high) + " has bits above 18");
+    if (high & ~HBL_SFC_HI_SFC_MASK) h.fail("SFC_HI " + hex(high) + " has bits above 18");
     // the SFC jumps to the new run first
     const bool in_run = pair >= 0xFFFFFFFDull && pair < 0x100000010ull;
     if (in_run && pair < last_pair) h.fail("SFC went backwards");

@@ -35,7 +35,7 @@ void line_reset(Harness& h, RegsModel& model) {
   model.set_line_in_reset(false);
 }
 
-constexpr uint32_t kFieldMasks[kProfileFields] = {0xFFFFFFFF, 0xFFFFFFFF, 0xFF, 0xFFFFFFFF,
+constexpr uint32_t kFieldMasks[kProfileFields] = {0xFFFFFFFF, 0xFFFFFFFF, HBL_PROFILE_REPEATS_MASK, 0xFFFFFFFF,
                                                   0xFFFFFFFF};
 using Bank = std::array<std::array<uint32_t, kProfileFields>, kProfiles>;
 
@@ -111,7 +111,7 @@ HBL_TEST(regs_profiles) {
                 static_cast<uint8_t>(h.random_below(15)), where + " strobe error");
 
     // gaps in the profile window and profiles past the build's are not registers
-    for (uint32_t gap = 0x14; gap < kProfileStride; gap += 4)
+    for (uint32_t gap = kDelimiterLo + 4; gap < kProfileStride; gap += 4)
       check.read(profile_address(profile, 0) + gap, where + " gap");
     const uint32_t beyond =
         profile_address(kProfiles + static_cast<unsigned>(h.random_below(8 - kProfiles)), field);

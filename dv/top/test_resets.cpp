@@ -301,8 +301,8 @@ void run_until_pclk(Harness& h, uint64_t cycle) {
 void clock_stop_in_sync(Harness& h) {
   // internal mode and the reset counts, set while in hunt on the quiet line,
   // as the settings are held from the first candidate on
-  h.apb_write(kSyncCtrl, 0x00003120);
-  h.apb_write(kLosCtrl, 0x00000040);
+  h.apb_write(kSyncCtrl, HBL_SYNC_CTRL_RESET);
+  h.apb_write(kLosCtrl, HBL_LOS_CTRL_RESET);
 
   const unsigned offset = static_cast<unsigned>(h.random_below(h.width()));
   LineFrameSource source(h.width(), h.seed(), offset);

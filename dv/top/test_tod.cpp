@@ -14,16 +14,16 @@ using namespace tod_model;
 
 namespace {
 
-constexpr uint32_t kRegSyncCtrl = 0x100;
-constexpr uint32_t kRegSyncStatus = 0x108;
-constexpr uint32_t kRegIrqStatus = 0x120;
-constexpr uint32_t kRegIrqEnable = 0x124;
+constexpr uint32_t kRegSyncCtrl = HBL_SYNC_CTRL_OFFSET;
+constexpr uint32_t kRegSyncStatus = HBL_SYNC_STATUS_OFFSET;
+constexpr uint32_t kRegIrqStatus = HBL_IRQ_STATUS_OFFSET;
+constexpr uint32_t kRegIrqEnable = HBL_IRQ_ENABLE_OFFSET;
 
-constexpr uint32_t kSyncCtrlReset = 0x00003120;
-constexpr uint32_t kEvAll = 0x7FFFF;
+constexpr uint32_t kSyncCtrlReset = HBL_SYNC_CTRL_RESET;
+constexpr uint32_t kEvAll = HBL_IRQ_ALL;
 
 constexpr uint64_t kFrameBits = 155520ull * 8;
-constexpr unsigned kLossCount = 3;
+constexpr unsigned kLossCount = HBL_FIELD_GET(kSyncCtrlReset, HBL_SYNC_CTRL_LOSS_COUNT);
 // the start after a line reset release, in line cycles
 constexpr uint64_t kReleaseLatency = 16;
 // no command is applied this close to a frame's PSync edge
@@ -344,7 +344,7 @@ class TodBench {
                      " tod " + std::to_string(out.tod_sec) + " s " + std::to_string(out.tod_ns) +
                      " ns, model: " + model.last_mismatch());
     };
-    write(kRegSyncCtrl, kSyncCtrlReset | (compat ? 1u : 0u), "setup");
+    write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u), "setup");
     write(kRegIrqEnable, kEvTodCapture, "setup");
     write(kRegIrqStatus, kEvAll, "setup");
   }
@@ -406,13 +406,13 @@ class TodBench {
 
   void expect_staged(const std::string& where) {
     expect_read(kRegTodIncrLo, uint32_t(staged.incr), where);
-    expect_read(kRegTodIncrHi, uint32_t(staged.incr >> 32) & 0xFFFF, where);
+    expect_read(kRegTodIncrHi, uint32_t(staged.incr >> 32) & HBL_TOD_INCR_HI_INCR_MASK, where);
     expect_read(kRegTodSetSecLo, uint32_t(staged.set_sec), where);
-    expect_read(kRegTodSetSecHi, uint32_t(staged.set_sec >> 32) & 0xFFFF, where);
+    expect_read(kRegTodSetSecHi, uint32_t(staged.set_sec >> 32) & HBL_TOD_SET_SEC_HI_SEC_MASK, where);
     expect_read(kRegTodSetNs, staged.set_ns, where);
     expect_read(kRegTodStep, uint32_t(staged.step), where);
     expect_read(kRegTodCapSfcLo, uint32_t(staged.capture_sfc), where);
-    expect_read(kRegTodCapSfcHi, uint32_t(staged.capture_sfc >> 32) & 0x7FFFF, where);
+    expect_read(kRegTodCapSfcHi, uint32_t(staged.capture_sfc >> 32) & HBL_TOD_CAP_SFC_HI_SFC_MASK, where);
   }
 
   // A TOD_CTRL write, applied at one edge of its access. Returns PSLVERR.
@@ -435,11 +435,11 @@ class TodBench {
     const uint64_t last = h.line_cycle();
     const uint32_t high = read(kRegTodSecHi, where);
     const uint32_t ns = read(kRegTodNs, where);
-    const uint64_t sec = uint64_t(low) | (uint64_t(high & 0xFFFF) << 32);
+    const uint64_t sec = uint64_t(low) | (uint64_t(high & HBL_TOD_SEC_HI_SEC_MASK) << 32);
     bool found = false;
     for (const auto& seen : history_)
       if (seen.cycle + 1 >= first && seen.cycle <= last + 1 && seen.sec == sec && seen.ns == ns) found = true;
-    if (!found || (high >> 16) != 0 || (ns >> 30) != 0)
+    if (!found || (high & ~HBL_TOD_SEC_HI_SEC_MASK) != 0 || (ns & ~HBL_TOD_NS_NS_MASK) != 0)
       fail_limited(where + ": TOD_SEC/TOD_NS read " + std::to_string(sec) + " s " + std::to_string(ns) +
                    " ns (TOD_SEC_HI " + hex(high) + "), not the time at any edge of the TOD_SEC_LO read");
   }
@@ -450,13 +450,16 @@ class TodBench {
     r.status = read(kRegTodCapStatus, where);
     const uint32_t sec_low = read(kRegTodCapSecLo, where);
     const uint32_t sec_high = read(kRegTodCapSecHi, where);
-    r.time.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
+    r.time.sec = uint64_t(sec_low) | (uint64_t(sec_high & HBL_TOD_CAP_SEC_HI_SEC_MASK) << 32);
     r.time.ns = read(kRegTodCapNs, where);
     r.frac = read(kRegTodCapFrac, where);
     r.raised = (read(kRegIrqStatus, where) & kEvTodCapture) != 0;
     h.run_pclk_cycles(4);
     r.irq = h.irq();
-    if ((r.status >> 3) != 0 || (sec_high >> 16) != 0 || (r.time.ns >> 30) != 0)
+    constexpr uint32_t kCapStatusFields =
+        HBL_TOD_CAP_STATUS_ARMED_MASK | HBL_TOD_CAP_STATUS_DONE_MASK | HBL_TOD_CAP_STATUS_MISSED_MASK;
+    if ((r.status & ~kCapStatusFields) != 0 || (sec_high & ~HBL_TOD_CAP_SEC_HI_SEC_MASK) != 0 ||
+        (r.time.ns & ~HBL_TOD_CAP_NS_NS_MASK) != 0)
       fail_limited(where + ": unused capture register bits set");
     if (r.irq != r.raised)
       fail_limited(where + ": irq " + std::to_string(r.irq) + " with TOD_CAPTURE " + std::to_string(r.raised) +
@@ -559,7 +562,8 @@ class TodBench {
     run_until([&] { return sync.syncs() > syncs; }, 4 * frame_cycles(), "sync " + where);
     h.run_line_cycles(kSettle);
     const uint32_t status = read(kRegSyncStatus, where);
-    if ((status & 3) != 2 || ((status >> 8) & 0x3F) != sync.offset())
+    if (HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE) != HBL_SYNC_STATE_SYNC ||
+        HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET) != sync.offset())
       fail_limited(where + ": SYNC_STATUS " + hex(status) + ", expected sync at offset " +
                    std::to_string(sync.offset()));
   }

@@ -403,8 +403,9 @@ HBL_TEST(us_queue_full) {
   env.submit(env.make_grant(frame, start, length, 0, false));
   h.run_line_cycles(2000);
   const uint32_t status = env.read(kRegUsStatus);
-  if ((status & 0xFFFF) != depth) {
-    h.fail("us: US_STATUS.queued " + std::to_string(status & 0xFFFF) + " with the queue full, expected " +
+  if (HBL_FIELD_GET(status, HBL_US_STATUS_QUEUED) != depth) {
+    h.fail("us: US_STATUS.queued " + std::to_string(HBL_FIELD_GET(status, HBL_US_STATUS_QUEUED)) +
+           " with the queue full, expected " +
            std::to_string(depth));
   }
   if (env.unsent() != 1) h.fail("us: a grant was taken while the queue was full");

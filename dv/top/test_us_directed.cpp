@@ -15,10 +15,10 @@ using namespace us;
 
 namespace {
 
-constexpr uint32_t kRegCdcStatus = 0x008;
-constexpr uint32_t kRegId = 0x000;
-constexpr uint32_t kCdcLineStopped = 1u << 3;
-constexpr uint32_t kCdcStopped = 1u << 4;
+constexpr uint32_t kRegCdcStatus = HBL_CDC_STATUS_OFFSET;
+constexpr uint32_t kRegId = HBL_ID_OFFSET;
+constexpr uint32_t kCdcLineStopped = HBL_CDC_STATUS_LINE_STOPPED_MASK;
+constexpr uint32_t kCdcStopped = HBL_CDC_STATUS_STOPPED_MASK;
 constexpr unsigned kStopDetectPclk = 32;
 
 uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
@@ -1204,7 +1204,7 @@ HBL_TEST(us_profile_commit) {
 
   auto read_bank_matches = [&](const std::vector<UsProfile>& bank) {
     for (unsigned p = 0; p < build.profiles; ++p) {
-      const uint32_t base = kRegProfileBase + 0x20 * p;
+      const uint32_t base = HBL_PROFILE_OFFSET(p);
       const uint32_t values[] = {uint32_t(bank[p].preamble >> 32), uint32_t(bank[p].preamble), bank[p].repeats,
                                  uint32_t(bank[p].delimiter >> 32), uint32_t(bank[p].delimiter)};
       for (unsigned r = 0; r < 5; ++r) {
@@ -1251,12 +1251,13 @@ HBL_TEST(us_profile_commit) {
     const bool before = env.profiles_pending();
     const uint32_t value = env.read(kRegProfileBank);
     const bool after = env.profiles_pending();
-    if (!(value & 2) && pending_cleared == 0) pending_cleared = h.line_cycle();
-    if (before == after && bool(value & 2) != before) {
-      h.fail("us: PROFILE_BANK.pending " + num((value >> 1) & 1) + " at edge " + num(h.line_cycle()) +
+    if (!(value & HBL_PROFILE_BANK_PENDING_MASK) && pending_cleared == 0) pending_cleared = h.line_cycle();
+    if (before == after && bool(value & HBL_PROFILE_BANK_PENDING_MASK) != before) {
+      h.fail("us: PROFILE_BANK.pending " + num(HBL_FIELD_GET(value, HBL_PROFILE_BANK_PENDING)) + " at edge " +
+             num(h.line_cycle()) +
              ", expected " + num(before));
     }
-    if ((value & 1) == old_bank_index) h.fail("us: PROFILE_BANK.active back on the old bank");
+    if (HBL_FIELD_GET(value, HBL_PROFILE_BANK_ACTIVE) == old_bank_index) h.fail("us: PROFILE_BANK.active back on the old bank");
     h.run_line_cycles(100);
   }
   finish_bursts(env, "us_profile_commit", Least());

@@ -949,7 +949,7 @@ HBL_TEST(probe_tod_capture_now) {
     tod_model::Time captured;
     const uint32_t sec_low = watch.read(kRegTodCapSecLo);
     const uint32_t sec_high = watch.read(kRegTodCapSecHi);
-    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
+    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & HBL_TOD_CAP_SEC_HI_SEC_MASK) << 32);
     captured.ns = watch.read(kRegTodCapNs);
     const uint32_t frac = watch.read(kRegTodCapFrac);
     const bool raised = (watch.read(kRegIrqStatus) & kEvTodCapture) != 0;
@@ -1019,7 +1019,7 @@ HBL_TEST(probe_tod_capture_now) {
     tod_model::Time captured;
     const uint32_t sec_low = watch.read(kRegTodCapSecLo);
     const uint32_t sec_high = watch.read(kRegTodCapSecHi);
-    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
+    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & HBL_TOD_CAP_SEC_HI_SEC_MASK) << 32);
     captured.ns = watch.read(kRegTodCapNs);
     const uint32_t frac = watch.read(kRegTodCapFrac);
     const bool raised = (watch.read(kRegIrqStatus) & kEvTodCapture) != 0;

@@ -3,28 +3,30 @@
 
 #include <cstdint>
 
-// time-of-day registers, the capture event and the capture status bits
-constexpr uint32_t kRegTodCtrl = 0x300;
-constexpr uint32_t kRegTodSecLo = 0x304;
-constexpr uint32_t kRegTodSecHi = 0x308;
-constexpr uint32_t kRegTodNs = 0x30C;
-constexpr uint32_t kRegTodIncrLo = 0x310;
-constexpr uint32_t kRegTodIncrHi = 0x314;
-constexpr uint32_t kRegTodSetSecLo = 0x318;
-constexpr uint32_t kRegTodSetSecHi = 0x31C;
-constexpr uint32_t kRegTodSetNs = 0x320;
-constexpr uint32_t kRegTodStep = 0x324;
-constexpr uint32_t kRegTodCapSfcLo = 0x328;
-constexpr uint32_t kRegTodCapSfcHi = 0x32C;
-constexpr uint32_t kRegTodCapStatus = 0x330;
-constexpr uint32_t kRegTodCapSecLo = 0x334;
-constexpr uint32_t kRegTodCapSecHi = 0x338;
-constexpr uint32_t kRegTodCapNs = 0x33C;
-constexpr uint32_t kRegTodCapFrac = 0x340;
+#include "common.h"
 
-constexpr uint32_t kEvTodCapture = 1u << 18;
-constexpr uint32_t kCapArmed = 1u << 0;
-constexpr uint32_t kCapDone = 1u << 1;
-constexpr uint32_t kCapMissed = 1u << 2;
+// time-of-day registers, the capture event and the capture status bits
+constexpr uint32_t kRegTodCtrl = HBL_TOD_CTRL_OFFSET;
+constexpr uint32_t kRegTodSecLo = HBL_TOD_SEC_LO_OFFSET;
+constexpr uint32_t kRegTodSecHi = HBL_TOD_SEC_HI_OFFSET;
+constexpr uint32_t kRegTodNs = HBL_TOD_NS_OFFSET;
+constexpr uint32_t kRegTodIncrLo = HBL_TOD_INCR_LO_OFFSET;
+constexpr uint32_t kRegTodIncrHi = HBL_TOD_INCR_HI_OFFSET;
+constexpr uint32_t kRegTodSetSecLo = HBL_TOD_SET_SEC_LO_OFFSET;
+constexpr uint32_t kRegTodSetSecHi = HBL_TOD_SET_SEC_HI_OFFSET;
+constexpr uint32_t kRegTodSetNs = HBL_TOD_SET_NS_OFFSET;
+constexpr uint32_t kRegTodStep = HBL_TOD_STEP_OFFSET;
+constexpr uint32_t kRegTodCapSfcLo = HBL_TOD_CAP_SFC_LO_OFFSET;
+constexpr uint32_t kRegTodCapSfcHi = HBL_TOD_CAP_SFC_HI_OFFSET;
+constexpr uint32_t kRegTodCapStatus = HBL_TOD_CAP_STATUS_OFFSET;
+constexpr uint32_t kRegTodCapSecLo = HBL_TOD_CAP_SEC_LO_OFFSET;
+constexpr uint32_t kRegTodCapSecHi = HBL_TOD_CAP_SEC_HI_OFFSET;
+constexpr uint32_t kRegTodCapNs = HBL_TOD_CAP_NS_OFFSET;
+constexpr uint32_t kRegTodCapFrac = HBL_TOD_CAP_FRAC_OFFSET;
+
+constexpr uint32_t kEvTodCapture = HBL_IRQ_TOD_CAPTURE;
+constexpr uint32_t kCapArmed = HBL_TOD_CAP_STATUS_ARMED_MASK;
+constexpr uint32_t kCapDone = HBL_TOD_CAP_STATUS_DONE_MASK;
+constexpr uint32_t kCapMissed = HBL_TOD_CAP_STATUS_MISSED_MASK;
 
 #endif

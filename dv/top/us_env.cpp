@@ -52,7 +52,7 @@ void UsEnv::start_line(unsigned bit_offset, bool compat, uint64_t first_sfc, uns
   compat_ = compat;
   scheduler_.timing().set_strobe_phase(strobe_phase);
   strobe_on_ = true;
-  write(kRegSyncCtrl, kSyncCtrlReset | (compat ? 1u : 0u));
+  write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u));
   source_ = std::make_unique<LineFrameSource>(h.width(), h.random(), bit_offset);
   first_sfc_ = first_sfc & kFieldMask;
   source_->set_sfc(first_sfc_);
@@ -233,9 +233,9 @@ bool UsEnv::lock(uint64_t max_cycles) {
   while ((frames_.size() < 3 || !in_sync()) && h.line_cycle() < limit) h.run_line_cycles(256);
   h.run_line_cycles(64);
   const uint32_t status = read(kRegSyncStatus);
-  const unsigned state = status & 3;
-  const unsigned offset = (status >> 8) & 0x3F;
-  if (frames_.size() < 3 || state != 2) {
+  const unsigned state = HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE);
+  const unsigned offset = HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET);
+  if (frames_.size() < 3 || state != HBL_SYNC_STATE_SYNC) {
     fail("no sync after " + std::to_string(frames_.size()) + " frames, SYNC_STATUS " + hex(status));
     return false;
   }
@@ -248,7 +248,7 @@ bool UsEnv::lock(uint64_t max_cycles) {
   std::printf("us: locked in %s mode at frame %llu, bit offset %u, %llu slips\n",
               compat_ ? "compatibility" : "internal",
               static_cast<unsigned long long>(frame.index), offset, static_cast<unsigned long long>(slips_));
-  write(kRegIrqStatus, 0x7FFFF);
+  write(kRegIrqStatus, HBL_IRQ_ALL);
   return true;
 }
 
@@ -340,7 +340,7 @@ uint32_t UsEnv::read(uint32_t address) {
 void UsEnv::set_enable(bool enable) {
   if (enable) {
     config_.enable = true;
-    write(kRegUsCtrl, 1);
+    write(kRegUsCtrl, HBL_US_CTRL_ENABLE_MASK);
     return;
   }
   const bool was_enabled = config_.enable;
@@ -370,9 +370,11 @@ void UsEnv::set_response_time(uint32_t value) {
 }
 
 void UsEnv::set_laser(unsigned lead, unsigned lag) {
-  write(kRegLaserCtrl, (lead & 0xFFF) | ((lag & 0xFFF) << 16));
-  config_.lead = lead & 0xFFF;
-  config_.lag = lag & 0xFFF;
+  const uint32_t value = (HBL_FIELD_SET(HBL_LASER_CTRL_LEAD, lead) & HBL_LASER_CTRL_LEAD_MASK) |
+                         (HBL_FIELD_SET(HBL_LASER_CTRL_LAG, lag) & HBL_LASER_CTRL_LAG_MASK);
+  write(kRegLaserCtrl, value);
+  config_.lead = HBL_FIELD_GET(value, HBL_LASER_CTRL_LEAD);
+  config_.lag = HBL_FIELD_GET(value, HBL_LASER_CTRL_LAG);
 }
 
 void UsEnv::set_issue_lead(uint32_t value) {
@@ -407,9 +409,9 @@ bool UsEnv::profiles_pending() const {
 void UsEnv::write_shadow_profiles(const std::vector<UsProfile>& profiles) {
   const unsigned shadow = 1 - active_bank_;
   for (unsigned p = 0; p < build_.profiles && p < profiles.size(); ++p) {
-    const uint32_t base = kRegProfileBase + 0x20 * p;
+    const uint32_t base = HBL_PROFILE_OFFSET(p);
     const uint32_t values[] = {uint32_t(profiles[p].preamble >> 32), uint32_t(profiles[p].preamble),
-                               profiles[p].repeats & 0xFF, uint32_t(profiles[p].delimiter >> 32),
+                               profiles[p].repeats & HBL_PROFILE_REPEATS_MASK, uint32_t(profiles[p].delimiter >> 32),
                                uint32_t(profiles[p].delimiter)};
     for (unsigned r = 0; r < 5; ++r) {
       const bool pending_before = profiles_pending();
@@ -452,16 +454,17 @@ bool UsEnv::commit_profiles() {
   const uint32_t bank = read(kRegProfileBank);
   commit_in_progress_ = false;
   if (!decided) {
-    switched = (bank & 1) != active_bank_;
+    switched = HBL_FIELD_GET(bank, HBL_PROFILE_BANK_ACTIVE) != active_bank_;
     if (switched) active_bank_ ^= 1;
-  } else if ((bank & 1) != active_bank_) {
-    fail("PROFILE_BANK.active " + std::to_string(bank & 1) + " after a commit " +
+  } else if (HBL_FIELD_GET(bank, HBL_PROFILE_BANK_ACTIVE) != active_bank_) {
+    fail("PROFILE_BANK.active " + std::to_string(HBL_FIELD_GET(bank, HBL_PROFILE_BANK_ACTIVE)) + " after a commit " +
          (switched ? "that applies" : "ignored while pending"));
   }
   use_active_bank();
   const bool pending_now = profiles_pending();
-  if (pending_now == pending_after && bool(bank & 2) != pending_now) {
-    fail("PROFILE_BANK.pending " + std::to_string((bank >> 1) & 1) + " after a commit, expected " +
+  if (pending_now == pending_after && bool(bank & HBL_PROFILE_BANK_PENDING_MASK) != pending_now) {
+    fail("PROFILE_BANK.pending " + std::to_string(HBL_FIELD_GET(bank, HBL_PROFILE_BANK_PENDING)) +
+         " after a commit, expected " +
          std::to_string(pending_now));
   }
   return switched;

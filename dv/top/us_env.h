@@ -18,24 +18,24 @@ namespace us {
 
 using namespace hbl_model;
 
-constexpr uint32_t kRegSyncCtrl = 0x100;
-constexpr uint32_t kRegSyncStatus = 0x108;
-constexpr uint32_t kRegIrqStatus = 0x120;
-constexpr uint32_t kRegUsCtrl = 0x200;
-constexpr uint32_t kRegEqDelay = 0x204;
-constexpr uint32_t kRegResponseTime = 0x208;
-constexpr uint32_t kRegLaserCtrl = 0x20C;
-constexpr uint32_t kRegIssueLead = 0x210;
-constexpr uint32_t kRegProfileCount = 0x214;
-constexpr uint32_t kRegUsStatus = 0x218;
-constexpr uint32_t kRegProfileBank = 0x21C;
-constexpr uint32_t kRegProfileBase = 0x400;
-constexpr uint32_t kSyncCtrlReset = 0x00003120;
-constexpr uint32_t kResponseReset = 0x000550CD;
-constexpr uint32_t kIssueLeadReset = 0x00002000;
-constexpr uint32_t kProfileCommit = 1u << 8;
-constexpr unsigned kConfirmCount = (kSyncCtrlReset >> 8) & 7;
-constexpr unsigned kLossCount = (kSyncCtrlReset >> 12) & 15;
+constexpr uint32_t kRegSyncCtrl = HBL_SYNC_CTRL_OFFSET;
+constexpr uint32_t kRegSyncStatus = HBL_SYNC_STATUS_OFFSET;
+constexpr uint32_t kRegIrqStatus = HBL_IRQ_STATUS_OFFSET;
+constexpr uint32_t kRegUsCtrl = HBL_US_CTRL_OFFSET;
+constexpr uint32_t kRegEqDelay = HBL_EQ_DELAY_OFFSET;
+constexpr uint32_t kRegResponseTime = HBL_RESPONSE_TIME_OFFSET;
+constexpr uint32_t kRegLaserCtrl = HBL_LASER_CTRL_OFFSET;
+constexpr uint32_t kRegIssueLead = HBL_ISSUE_LEAD_OFFSET;
+constexpr uint32_t kRegProfileCount = HBL_PROFILE_COUNT_OFFSET;
+constexpr uint32_t kRegUsStatus = HBL_US_STATUS_OFFSET;
+constexpr uint32_t kRegProfileBank = HBL_PROFILE_BANK_OFFSET;
+constexpr uint32_t kRegProfileBase = HBL_PROFILE_BASE_OFFSET;
+constexpr uint32_t kSyncCtrlReset = HBL_SYNC_CTRL_RESET;
+constexpr uint32_t kResponseReset = HBL_RESPONSE_TIME_RESET;
+constexpr uint32_t kIssueLeadReset = HBL_ISSUE_LEAD_RESET;
+constexpr uint32_t kProfileCommit = HBL_PROFILE_BANK_COMMIT_MASK;
+constexpr unsigned kConfirmCount = HBL_FIELD_GET(kSyncCtrlReset, HBL_SYNC_CTRL_CONFIRM_COUNT);
+constexpr unsigned kLossCount = HBL_FIELD_GET(kSyncCtrlReset, HBL_SYNC_CTRL_LOSS_COUNT);
 constexpr uint64_t kFlushEdges = 48;
 constexpr uint64_t kNoEdge = UINT64_MAX;
 
