@@ -182,7 +182,7 @@ module hbl_tod #(
   assign time_addend[WRAP_LEVEL] = addend_q;
   assign time_addend[WRAP_DOWN] = addend_down_q;
 
-  // The time update closes on itself in one edge, so its sums carry select.
+  // the update closes on itself in one edge
   for (genvar i = 0; i < WRAPS; i++) begin : g_time_ns
     hbl_carry_select_adder #(
         .WIDTH    (NS_SUM_BITS),
