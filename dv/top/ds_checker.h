@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "cover_points.h"
 #include "harness.h"
 #include "hbl_model.h"
@@ -19,23 +20,24 @@ namespace ds {
 
 using namespace hbl_model;
 
-constexpr uint32_t kRegSyncCtrl = 0x100;
-constexpr uint32_t kRegLosCtrl = 0x104;
-constexpr uint32_t kRegSyncStatus = 0x108;
-constexpr uint32_t kRegSfcLo = 0x110;
-constexpr uint32_t kRegSfcHi = 0x114;
-constexpr uint32_t kRegPonidLo = 0x118;
-constexpr uint32_t kRegPonidHi = 0x11C;
-constexpr uint32_t kRegIrqStatus = 0x120;
-constexpr uint32_t kRegBerInterval = 0x140;
-constexpr uint32_t kRegSfSet = 0x144;
-constexpr uint32_t kRegSfClear = 0x148;
-constexpr uint32_t kRegSdSet = 0x14C;
-constexpr uint32_t kRegSdClear = 0x150;
-constexpr uint32_t kRegStatsStatus = 0x154;
-constexpr uint32_t kRegSnapshot = 0x158;
-constexpr uint32_t kRegCounters = 0x180;
-constexpr uint32_t kAllEvents = 0x7FFF;
+constexpr uint32_t kRegSyncCtrl = HBL_SYNC_CTRL_OFFSET;
+constexpr uint32_t kRegLosCtrl = HBL_LOS_CTRL_OFFSET;
+constexpr uint32_t kRegSyncStatus = HBL_SYNC_STATUS_OFFSET;
+constexpr uint32_t kRegSfcLo = HBL_SFC_LO_OFFSET;
+constexpr uint32_t kRegSfcHi = HBL_SFC_HI_OFFSET;
+constexpr uint32_t kRegPonidLo = HBL_PONID_LO_OFFSET;
+constexpr uint32_t kRegPonidHi = HBL_PONID_HI_OFFSET;
+constexpr uint32_t kRegIrqStatus = HBL_IRQ_STATUS_OFFSET;
+constexpr uint32_t kRegBerInterval = HBL_BER_INTERVAL_OFFSET;
+constexpr uint32_t kRegSfSet = HBL_SF_SET_OFFSET;
+constexpr uint32_t kRegSfClear = HBL_SF_CLEAR_OFFSET;
+constexpr uint32_t kRegSdSet = HBL_SD_SET_OFFSET;
+constexpr uint32_t kRegSdClear = HBL_SD_CLEAR_OFFSET;
+constexpr uint32_t kRegStatsStatus = HBL_STATS_STATUS_OFFSET;
+constexpr uint32_t kRegSnapshot = HBL_SNAPSHOT_OFFSET;
+constexpr uint32_t kRegCounters = HBL_CORRECTED_SYMBOLS_OFFSET;
+// the downstream events, SYNC_GAINED to INTERVAL_DONE
+constexpr uint32_t kAllEvents = (HBL_IRQ_INTERVAL_DONE << 1) - 1;
 
 inline const char* counter_name(unsigned index) {
   static const char* const names[11] = {"CORRECTED_SYMBOLS", "CORRECTED_BITS", "UNCORRECTABLE_CWS",
@@ -43,12 +45,6 @@ inline const char* counter_name(unsigned index) {
                                         "PSYNC_MISSED",      "SFC_HEC_FAILS",   "PONID_HEC_FAILS",
                                         "SFC_JUMPS",         "BER_LAST"};
   return index < 11 ? names[index] : "?";
-}
-
-inline std::string hex_text(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
 }
 
 inline std::string event_list(uint32_t mask) {
@@ -98,7 +94,7 @@ class DsChecker {
     if (!codewords.empty() && !stopped_) {
       const PredictedCodeword& first = codewords.front();
       fail_once("missing " + std::to_string(codewords.size()) + " predicted codewords, first frame " +
-                std::to_string(first.frame_seq) + " SFC " + hex_text(first.sfc) + " codeword " +
+                std::to_string(first.frame_seq) + " SFC " + hex(first.sfc) + " codeword " +
                 std::to_string(first.cw_index) + " word " + std::to_string(beat_index_));
     }
     if (in_frame_) fail_once("stream ended inside a frame (no TLAST after cw_index " + std::to_string(last_cw_) + ")");
@@ -113,9 +109,9 @@ class DsChecker {
  private:
   std::string describe(const AxiBeat& b) const {
     std::ostringstream out;
-    out << "cycle " << b.cycle << " cw_index " << b.cw_index << " data " << hex_text(b.data) << " sof " << b.sof
+    out << "cycle " << b.cycle << " cw_index " << b.cw_index << " data " << hex(b.data) << " sof " << b.sof
         << " last " << b.last << " truncated " << b.truncated << " uncorrectable " << b.uncorrectable
-        << " corrected " << b.corrected << " sfc " << hex_text(b.sfc);
+        << " corrected " << b.corrected << " sfc " << hex(b.sfc);
     return out.str();
   }
 
@@ -210,9 +206,9 @@ class DsChecker {
       return;
     }
     std::ostringstream diff;
-    if (b.data != e.data) diff << " data " << hex_text(e.data) << "/" << hex_text(b.data);
+    if (b.data != e.data) diff << " data " << hex(e.data) << "/" << hex(b.data);
     if (b.last != e.last) diff << " last " << e.last << "/" << b.last;
-    if (b.sfc != e.sfc) diff << " sfc " << hex_text(e.sfc) << "/" << hex_text(b.sfc);
+    if (b.sfc != e.sfc) diff << " sfc " << hex(e.sfc) << "/" << hex(b.sfc);
     if (b.cw_index != e.cw_index) diff << " cw_index " << e.cw_index << "/" << b.cw_index;
     if (b.corrected != e.corrected) diff << " corrected " << e.corrected << "/" << b.corrected;
     if (b.uncorrectable != e.uncorrectable) diff << " uncorrectable " << e.uncorrectable << "/" << b.uncorrectable;
@@ -220,7 +216,7 @@ class DsChecker {
     if (b.sof != e.sof) diff << " sof " << e.sof << "/" << b.sof;
     if (diff.str().empty()) return;
     fail_once("beat differs from the model (expected/seen) in frame " + std::to_string(cw.frame_seq) + " SFC " +
-              hex_text(cw.sfc) + " codeword " + std::to_string(cw.cw_index) + " word " + std::to_string(beat_index_) +
+              hex(cw.sfc) + " codeword " + std::to_string(cw.cw_index) + " word " + std::to_string(beat_index_) +
               " at cycle " + std::to_string(b.cycle) + ":" + diff.str());
     if (++mismatches_ >= 4) {
       // the streams are out of step, further beats would only repeat this
@@ -421,7 +417,7 @@ class DsBench {
 
   void write_sync_config(const SyncConfig& config) {
     if (h.apb_write(kRegSyncCtrl, config.to_register())) h.fail("ds: SYNC_CTRL write failed");
-    if (h.apb_write(kRegLosCtrl, config.los_run & 0xFFFF)) h.fail("ds: LOS_CTRL write failed");
+    if (h.apb_write(kRegLosCtrl, config.los_run & HBL_LOS_CTRL_LOS_RUN_MASK)) h.fail("ds: LOS_CTRL write failed");
     compat_ = config.compat;
     SyncConfig stored = config;
     stored.psync_dist = std::min(stored.psync_dist, h.max_psync_dist());
@@ -459,7 +455,7 @@ class DsBench {
 
   uint32_t read(uint32_t address) {
     uint32_t value = 0;
-    if (h.apb_read(address, value)) h.fail("ds: read of " + hex_text(address) + " failed");
+    if (h.apb_read(address, value)) h.fail("ds: read of " + hex(address) + " failed");
     return value;
   }
 
@@ -476,9 +472,9 @@ class DsBench {
   // SYNC_STATUS against the expected state, offset (when given) and loss flag
   void expect_sync_status(unsigned state, int offset, bool los, const std::string& where) {
     uint32_t status = read(kRegSyncStatus);
-    unsigned seen_state = status & 3;
-    bool seen_los = (status >> 4) & 1;
-    unsigned seen_offset = (status >> 8) & 0x3F;
+    unsigned seen_state = HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE);
+    bool seen_los = HBL_FIELD_GET(status, HBL_SYNC_STATUS_LOS);
+    unsigned seen_offset = HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET);
     if (seen_state != state || seen_los != los || (offset >= 0 && seen_offset != unsigned(offset))) {
       h.fail("ds: SYNC_STATUS " + where + " is state " + std::to_string(seen_state) + " los " +
              std::to_string(seen_los) + " offset " + std::to_string(seen_offset) + ", expected state " +
@@ -501,8 +497,9 @@ class DsBench {
       h.fail("ds: IRQ_STATUS " + event_list(status) + ", model " + event_list(expected));
     }
     if (predictor.ponid_known() || predictor.frames_in_sync() > 0) check_psbd_registers();
-    uint32_t stats = read(kRegStatsStatus) & 3;
-    uint32_t expected_stats = uint32_t(predictor.sf()) | (uint32_t(predictor.sd()) << 1);
+    uint32_t stats = read(kRegStatsStatus) & (HBL_STATS_STATUS_SF_MASK | HBL_STATS_STATUS_SD_MASK);
+    uint32_t expected_stats =
+        HBL_FIELD_SET(HBL_STATS_STATUS_SF, predictor.sf()) | HBL_FIELD_SET(HBL_STATS_STATUS_SD, predictor.sd());
     if (stats != expected_stats) {
       h.fail("ds: STATS_STATUS " + std::to_string(stats) + ", model " + std::to_string(expected_stats));
     }
@@ -511,7 +508,7 @@ class DsBench {
   }
 
   void check_counters() {
-    if (h.apb_write(kRegSnapshot, 1)) h.fail("ds: SNAPSHOT write failed");
+    if (h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK)) h.fail("ds: SNAPSHOT write failed");
     auto expected = predictor.counters().as_array();
     for (unsigned i = 0; i < expected.size(); ++i) {
       uint32_t value = read(kRegCounters + 4 * i);
@@ -524,17 +521,17 @@ class DsBench {
 
   void check_psbd_registers() {
     uint64_t sfc = read(kRegSfcLo);
-    sfc |= uint64_t(read(kRegSfcHi) & 0x7FFFF) << 32;
+    sfc |= uint64_t(read(kRegSfcHi) & HBL_SFC_HI_SFC_MASK) << 32;
     uint64_t ponid = read(kRegPonidLo);
     uint32_t ponid_hi = read(kRegPonidHi);
-    ponid |= uint64_t(ponid_hi & 0x7FFFF) << 32;
-    bool known = (ponid_hi >> 31) & 1;
+    ponid |= uint64_t(ponid_hi & HBL_PONID_HI_PONID_MASK) << 32;
+    bool known = HBL_FIELD_GET(ponid_hi, HBL_PONID_HI_KNOWN);
     if (sfc != predictor.last_sfc()) {
-      h.fail("ds: SFC register " + hex_text(sfc) + ", model " + hex_text(predictor.last_sfc()));
+      h.fail("ds: SFC register " + hex(sfc) + ", model " + hex(predictor.last_sfc()));
     }
     if (known != predictor.ponid_known() || (known && ponid != predictor.ponid())) {
-      h.fail("ds: PON-ID register " + hex_text(ponid) + " known " + std::to_string(known) + ", model " +
-             hex_text(predictor.ponid()) + " known " + std::to_string(predictor.ponid_known()));
+      h.fail("ds: PON-ID register " + hex(ponid) + " known " + std::to_string(known) + ", model " +
+             hex(predictor.ponid()) + " known " + std::to_string(predictor.ponid_known()));
     }
   }
 

@@ -7,86 +7,87 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 
 namespace regs {
 
 // offsets
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kBuild = 0x004;
-constexpr uint32_t kCdcStatus = 0x008;
-constexpr uint32_t kSyncCtrl = 0x100;
-constexpr uint32_t kLosCtrl = 0x104;
-constexpr uint32_t kSyncStatus = 0x108;
-constexpr uint32_t kSfcLo = 0x110;
-constexpr uint32_t kSfcHi = 0x114;
-constexpr uint32_t kPonidLo = 0x118;
-constexpr uint32_t kPonidHi = 0x11C;
-constexpr uint32_t kIrqStatus = 0x120;
-constexpr uint32_t kIrqEnable = 0x124;
-constexpr uint32_t kBerInterval = 0x140;
-constexpr uint32_t kSfSet = 0x144;
-constexpr uint32_t kSfClear = 0x148;
-constexpr uint32_t kSdSet = 0x14C;
-constexpr uint32_t kSdClear = 0x150;
-constexpr uint32_t kStatsStatus = 0x154;
-constexpr uint32_t kSnapshot = 0x158;
-constexpr uint32_t kCountersFirst = 0x180;
-constexpr uint32_t kCountersLast = 0x1CC;
-constexpr uint32_t kCorrectedSymbols = 0x180;
-constexpr uint32_t kCorrectedBits = 0x184;
-constexpr uint32_t kUncorrectableCws = 0x188;
-constexpr uint32_t kFramesDelivered = 0x18C;
-constexpr uint32_t kFramesDiscarded = 0x190;
-constexpr uint32_t kFramesTruncated = 0x194;
-constexpr uint32_t kPsyncMissed = 0x198;
-constexpr uint32_t kSfcHecFails = 0x19C;
-constexpr uint32_t kPonidHecFails = 0x1A0;
-constexpr uint32_t kSfcJumps = 0x1A4;
-constexpr uint32_t kBerLast = 0x1A8;
-constexpr uint32_t kUsSent = 0x1AC;
-constexpr uint32_t kUsUnderrun = 0x1B0;
-constexpr uint32_t kUsAbandoned = 0x1B4;
-constexpr uint32_t kUsLate = 0x1B8;
-constexpr uint32_t kUsOverlap = 0x1BC;
-constexpr uint32_t kUsBadFrame = 0x1C0;
-constexpr uint32_t kUsBadProfile = 0x1C4;
-constexpr uint32_t kUsFlushed = 0x1C8;
-constexpr uint32_t kUsLengthMismatch = 0x1CC;
-constexpr uint32_t kUsCtrl = 0x200;
-constexpr uint32_t kEqDelay = 0x204;
-constexpr uint32_t kResponseTime = 0x208;
-constexpr uint32_t kLaserCtrl = 0x20C;
-constexpr uint32_t kIssueLead = 0x210;
-constexpr uint32_t kProfileCount = 0x214;
-constexpr uint32_t kUsStatus = 0x218;
-constexpr uint32_t kProfileBank = 0x21C;
-constexpr uint32_t kTodCtrl = 0x300;
-constexpr uint32_t kTodSecLo = 0x304;
-constexpr uint32_t kTodSecHi = 0x308;
-constexpr uint32_t kTodNs = 0x30C;
-constexpr uint32_t kTodIncrLo = 0x310;
-constexpr uint32_t kTodIncrHi = 0x314;
-constexpr uint32_t kTodSetSecLo = 0x318;
-constexpr uint32_t kTodSetSecHi = 0x31C;
-constexpr uint32_t kTodSetNs = 0x320;
-constexpr uint32_t kTodStep = 0x324;
-constexpr uint32_t kTodCapSfcLo = 0x328;
-constexpr uint32_t kTodCapSfcHi = 0x32C;
-constexpr uint32_t kTodCapStatus = 0x330;
-constexpr uint32_t kTodCapSecLo = 0x334;
-constexpr uint32_t kTodCapSecHi = 0x338;
-constexpr uint32_t kTodCapNs = 0x33C;
-constexpr uint32_t kTodCapFrac = 0x340;
+constexpr uint32_t kId = HBL_ID_OFFSET;
+constexpr uint32_t kBuild = HBL_BUILD_OFFSET;
+constexpr uint32_t kCdcStatus = HBL_CDC_STATUS_OFFSET;
+constexpr uint32_t kSyncCtrl = HBL_SYNC_CTRL_OFFSET;
+constexpr uint32_t kLosCtrl = HBL_LOS_CTRL_OFFSET;
+constexpr uint32_t kSyncStatus = HBL_SYNC_STATUS_OFFSET;
+constexpr uint32_t kSfcLo = HBL_SFC_LO_OFFSET;
+constexpr uint32_t kSfcHi = HBL_SFC_HI_OFFSET;
+constexpr uint32_t kPonidLo = HBL_PONID_LO_OFFSET;
+constexpr uint32_t kPonidHi = HBL_PONID_HI_OFFSET;
+constexpr uint32_t kIrqStatus = HBL_IRQ_STATUS_OFFSET;
+constexpr uint32_t kIrqEnable = HBL_IRQ_ENABLE_OFFSET;
+constexpr uint32_t kBerInterval = HBL_BER_INTERVAL_OFFSET;
+constexpr uint32_t kSfSet = HBL_SF_SET_OFFSET;
+constexpr uint32_t kSfClear = HBL_SF_CLEAR_OFFSET;
+constexpr uint32_t kSdSet = HBL_SD_SET_OFFSET;
+constexpr uint32_t kSdClear = HBL_SD_CLEAR_OFFSET;
+constexpr uint32_t kStatsStatus = HBL_STATS_STATUS_OFFSET;
+constexpr uint32_t kSnapshot = HBL_SNAPSHOT_OFFSET;
+constexpr uint32_t kCountersFirst = HBL_CORRECTED_SYMBOLS_OFFSET;
+constexpr uint32_t kCountersLast = HBL_US_LENGTH_MISMATCH_OFFSET;
+constexpr uint32_t kCorrectedSymbols = HBL_CORRECTED_SYMBOLS_OFFSET;
+constexpr uint32_t kCorrectedBits = HBL_CORRECTED_BITS_OFFSET;
+constexpr uint32_t kUncorrectableCws = HBL_UNCORRECTABLE_CWS_OFFSET;
+constexpr uint32_t kFramesDelivered = HBL_FRAMES_DELIVERED_OFFSET;
+constexpr uint32_t kFramesDiscarded = HBL_FRAMES_DISCARDED_OFFSET;
+constexpr uint32_t kFramesTruncated = HBL_FRAMES_TRUNCATED_OFFSET;
+constexpr uint32_t kPsyncMissed = HBL_PSYNC_MISSED_OFFSET;
+constexpr uint32_t kSfcHecFails = HBL_SFC_HEC_FAILS_OFFSET;
+constexpr uint32_t kPonidHecFails = HBL_PONID_HEC_FAILS_OFFSET;
+constexpr uint32_t kSfcJumps = HBL_SFC_JUMPS_OFFSET;
+constexpr uint32_t kBerLast = HBL_BER_LAST_OFFSET;
+constexpr uint32_t kUsSent = HBL_US_SENT_OFFSET;
+constexpr uint32_t kUsUnderrun = HBL_US_UNDERRUN_OFFSET;
+constexpr uint32_t kUsAbandoned = HBL_US_ABANDONED_OFFSET;
+constexpr uint32_t kUsLate = HBL_US_LATE_OFFSET;
+constexpr uint32_t kUsOverlap = HBL_US_OVERLAP_OFFSET;
+constexpr uint32_t kUsBadFrame = HBL_US_BAD_FRAME_OFFSET;
+constexpr uint32_t kUsBadProfile = HBL_US_BAD_PROFILE_OFFSET;
+constexpr uint32_t kUsFlushed = HBL_US_FLUSHED_OFFSET;
+constexpr uint32_t kUsLengthMismatch = HBL_US_LENGTH_MISMATCH_OFFSET;
+constexpr uint32_t kUsCtrl = HBL_US_CTRL_OFFSET;
+constexpr uint32_t kEqDelay = HBL_EQ_DELAY_OFFSET;
+constexpr uint32_t kResponseTime = HBL_RESPONSE_TIME_OFFSET;
+constexpr uint32_t kLaserCtrl = HBL_LASER_CTRL_OFFSET;
+constexpr uint32_t kIssueLead = HBL_ISSUE_LEAD_OFFSET;
+constexpr uint32_t kProfileCount = HBL_PROFILE_COUNT_OFFSET;
+constexpr uint32_t kUsStatus = HBL_US_STATUS_OFFSET;
+constexpr uint32_t kProfileBank = HBL_PROFILE_BANK_OFFSET;
+constexpr uint32_t kTodCtrl = HBL_TOD_CTRL_OFFSET;
+constexpr uint32_t kTodSecLo = HBL_TOD_SEC_LO_OFFSET;
+constexpr uint32_t kTodSecHi = HBL_TOD_SEC_HI_OFFSET;
+constexpr uint32_t kTodNs = HBL_TOD_NS_OFFSET;
+constexpr uint32_t kTodIncrLo = HBL_TOD_INCR_LO_OFFSET;
+constexpr uint32_t kTodIncrHi = HBL_TOD_INCR_HI_OFFSET;
+constexpr uint32_t kTodSetSecLo = HBL_TOD_SET_SEC_LO_OFFSET;
+constexpr uint32_t kTodSetSecHi = HBL_TOD_SET_SEC_HI_OFFSET;
+constexpr uint32_t kTodSetNs = HBL_TOD_SET_NS_OFFSET;
+constexpr uint32_t kTodStep = HBL_TOD_STEP_OFFSET;
+constexpr uint32_t kTodCapSfcLo = HBL_TOD_CAP_SFC_LO_OFFSET;
+constexpr uint32_t kTodCapSfcHi = HBL_TOD_CAP_SFC_HI_OFFSET;
+constexpr uint32_t kTodCapStatus = HBL_TOD_CAP_STATUS_OFFSET;
+constexpr uint32_t kTodCapSecLo = HBL_TOD_CAP_SEC_LO_OFFSET;
+constexpr uint32_t kTodCapSecHi = HBL_TOD_CAP_SEC_HI_OFFSET;
+constexpr uint32_t kTodCapNs = HBL_TOD_CAP_NS_OFFSET;
+constexpr uint32_t kTodCapFrac = HBL_TOD_CAP_FRAC_OFFSET;
 
 // profile registers, shadow bank
-constexpr uint32_t kProfileBase = 0x400;
-constexpr uint32_t kProfileStride = 0x20;
-constexpr uint32_t kPreambleHi = 0x00;
-constexpr uint32_t kPreambleLo = 0x04;
-constexpr uint32_t kRepeats = 0x08;
-constexpr uint32_t kDelimiterHi = 0x0C;
-constexpr uint32_t kDelimiterLo = 0x10;
+constexpr uint32_t kProfileBase = HBL_PROFILE_BASE_OFFSET;
+constexpr uint32_t kProfileStride = HBL_PROFILE_STRIDE;
+constexpr uint32_t kPreambleHi = HBL_PROFILE_PREAMBLE_HI;
+constexpr uint32_t kPreambleLo = HBL_PROFILE_PREAMBLE_LO;
+constexpr uint32_t kRepeats = HBL_PROFILE_REPEATS;
+constexpr uint32_t kDelimiterHi = HBL_PROFILE_DELIMITER_HI;
+constexpr uint32_t kDelimiterLo = HBL_PROFILE_DELIMITER_LO;
 constexpr unsigned kProfileFields = 5;
 constexpr uint32_t profile_address(unsigned profile, unsigned field) {
   return kProfileBase + kProfileStride * profile + 4 * field;
@@ -97,63 +98,63 @@ constexpr uint32_t kMaxEqdFrames = 4;
 constexpr uint32_t kProfiles = 4;
 constexpr uint32_t kMaxPsyncDist = 4;
 constexpr uint32_t kMaxGrants = 32;
-constexpr uint32_t kLineBitsPerFrame = 1244160;
+constexpr uint32_t kLineBitsPerFrame = HBL_LINE_BITS_PER_FRAME;
 constexpr uint32_t kEqDelayMax = kMaxEqdFrames * kLineBitsPerFrame;
-constexpr uint32_t kIssueLeadMin = 4096;
-constexpr uint32_t kTodNsMax = 999'999'999;
-constexpr uint32_t kTodStepMax = 999'999'000;
-constexpr uint64_t kTodIncrW32 = 0x3370B96A673Eull;
-constexpr uint64_t kTodIncrW64 = 0x66E172D4CE7Cull;
+constexpr uint32_t kIssueLeadMin = HBL_ISSUE_LEAD_MIN;
+constexpr uint32_t kTodNsMax = HBL_TOD_NS_MAX;
+constexpr uint32_t kTodStepMax = HBL_TOD_STEP_MAX;
+constexpr uint64_t kTodIncrW32 = HBL_TOD_INCR_W32_RESET;
+constexpr uint64_t kTodIncrW64 = HBL_TOD_INCR_W64_RESET;
 
 // CDC_STATUS fields
-constexpr uint32_t kCdcLineReset = 1u << 0;
-constexpr uint32_t kCdcTimeout = 1u << 1;
-constexpr uint32_t kCdcPending = 1u << 2;
-constexpr uint32_t kCdcLineStopped = 1u << 3;
-constexpr uint32_t kCdcStopped = 1u << 4;
+constexpr uint32_t kCdcLineReset = HBL_CDC_STATUS_LINE_RESET_MASK;
+constexpr uint32_t kCdcTimeout = HBL_CDC_STATUS_TIMEOUT_MASK;
+constexpr uint32_t kCdcPending = HBL_CDC_STATUS_PENDING_MASK;
+constexpr uint32_t kCdcLineStopped = HBL_CDC_STATUS_LINE_STOPPED_MASK;
+constexpr uint32_t kCdcStopped = HBL_CDC_STATUS_STOPPED_MASK;
 
 // SYNC_STATUS fields
-constexpr uint32_t kSyncStateMask = 0x3;
-constexpr uint32_t kSyncLos = 1u << 4;
-constexpr uint32_t kSyncOffsetShift = 8;
-constexpr uint32_t kSyncOffsetMask = 0x3Fu << kSyncOffsetShift;
+constexpr uint32_t kSyncStateMask = HBL_SYNC_STATUS_STATE_MASK;
+constexpr uint32_t kSyncLos = HBL_SYNC_STATUS_LOS_MASK;
+constexpr uint32_t kSyncOffsetShift = HBL_SYNC_STATUS_BIT_OFFSET_SHIFT;
+constexpr uint32_t kSyncOffsetMask = HBL_SYNC_STATUS_BIT_OFFSET_MASK;
 
 // PROFILE_BANK fields
-constexpr uint32_t kBankActive = 1u << 0;
-constexpr uint32_t kBankPending = 1u << 1;
-constexpr uint32_t kBankCommit = 1u << 8;
+constexpr uint32_t kBankActive = HBL_PROFILE_BANK_ACTIVE_MASK;
+constexpr uint32_t kBankPending = HBL_PROFILE_BANK_PENDING_MASK;
+constexpr uint32_t kBankCommit = HBL_PROFILE_BANK_COMMIT_MASK;
 
 // TOD_CTRL commands and TOD_CAP_STATUS fields
-constexpr uint32_t kTodSet = 1u << 0;
-constexpr uint32_t kTodStepCommand = 1u << 1;
-constexpr uint32_t kTodRate = 1u << 2;
-constexpr uint32_t kTodArm = 1u << 3;
-constexpr uint32_t kTodDisarm = 1u << 4;
-constexpr uint32_t kCapArmed = 1u << 0;
-constexpr uint32_t kCapDone = 1u << 1;
-constexpr uint32_t kCapMissed = 1u << 2;
+constexpr uint32_t kTodSet = HBL_TOD_CTRL_SET_MASK;
+constexpr uint32_t kTodStepCommand = HBL_TOD_CTRL_STEP_MASK;
+constexpr uint32_t kTodRate = HBL_TOD_CTRL_RATE_MASK;
+constexpr uint32_t kTodArm = HBL_TOD_CTRL_ARM_MASK;
+constexpr uint32_t kTodDisarm = HBL_TOD_CTRL_DISARM_MASK;
+constexpr uint32_t kCapArmed = HBL_TOD_CAP_STATUS_ARMED_MASK;
+constexpr uint32_t kCapDone = HBL_TOD_CAP_STATUS_DONE_MASK;
+constexpr uint32_t kCapMissed = HBL_TOD_CAP_STATUS_MISSED_MASK;
 
 // events
-constexpr uint32_t kEvSyncGained = 1u << 0;
-constexpr uint32_t kEvFrameLost = 1u << 1;
-constexpr uint32_t kEvSignalLost = 1u << 2;
-constexpr uint32_t kEvPsyncMissed = 1u << 3;
-constexpr uint32_t kEvSfcHecFail = 1u << 4;
-constexpr uint32_t kEvSfcJump = 1u << 5;
-constexpr uint32_t kEvPonidHecFail = 1u << 6;
-constexpr uint32_t kEvPonidChange = 1u << 7;
-constexpr uint32_t kEvFrameTruncated = 1u << 8;
-constexpr uint32_t kEvUncorrectable = 1u << 9;
-constexpr uint32_t kEvSfSet = 1u << 10;
-constexpr uint32_t kEvSfClear = 1u << 11;
-constexpr uint32_t kEvSdSet = 1u << 12;
-constexpr uint32_t kEvSdClear = 1u << 13;
-constexpr uint32_t kEvIntervalDone = 1u << 14;
-constexpr uint32_t kEvUsReject = 1u << 15;
-constexpr uint32_t kEvUsUnderrun = 1u << 16;
-constexpr uint32_t kEvUsLengthMismatch = 1u << 17;
-constexpr uint32_t kEvTodCapture = 1u << 18;
-constexpr uint32_t kEvAll = 0x7FFFF;
+constexpr uint32_t kEvSyncGained = HBL_IRQ_SYNC_GAINED;
+constexpr uint32_t kEvFrameLost = HBL_IRQ_FRAME_LOST;
+constexpr uint32_t kEvSignalLost = HBL_IRQ_SIGNAL_LOST;
+constexpr uint32_t kEvPsyncMissed = HBL_IRQ_PSYNC_MISSED;
+constexpr uint32_t kEvSfcHecFail = HBL_IRQ_SFC_HEC_FAIL;
+constexpr uint32_t kEvSfcJump = HBL_IRQ_SFC_JUMP;
+constexpr uint32_t kEvPonidHecFail = HBL_IRQ_PONID_HEC_FAIL;
+constexpr uint32_t kEvPonidChange = HBL_IRQ_PONID_CHANGE;
+constexpr uint32_t kEvFrameTruncated = HBL_IRQ_FRAME_TRUNCATED;
+constexpr uint32_t kEvUncorrectable = HBL_IRQ_UNCORRECTABLE;
+constexpr uint32_t kEvSfSet = HBL_IRQ_SF_SET;
+constexpr uint32_t kEvSfClear = HBL_IRQ_SF_CLEAR;
+constexpr uint32_t kEvSdSet = HBL_IRQ_SD_SET;
+constexpr uint32_t kEvSdClear = HBL_IRQ_SD_CLEAR;
+constexpr uint32_t kEvIntervalDone = HBL_IRQ_INTERVAL_DONE;
+constexpr uint32_t kEvUsReject = HBL_IRQ_US_REJECT;
+constexpr uint32_t kEvUsUnderrun = HBL_IRQ_US_UNDERRUN;
+constexpr uint32_t kEvUsLengthMismatch = HBL_IRQ_US_LENGTH_MISMATCH;
+constexpr uint32_t kEvTodCapture = HBL_IRQ_TOD_CAPTURE;
+constexpr uint32_t kEvAll = HBL_IRQ_ALL;
 
 // kReadWrite reads back what was stored; kCommand is RW but a write acts
 // (PROFILE_BANK.commit) instead of storing
@@ -277,7 +278,6 @@ class RegsChecker {
   RegsModel& m_;
 };
 
-std::string hex(uint32_t value);
 
 }  // namespace regs
 

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "common.h"
 #include "harness.h"
 #include "tod_model.h"
 #include "tod_regs.h"
@@ -16,14 +17,6 @@
 using namespace us;
 
 namespace {
-
-std::string num(uint64_t value) { return std::to_string(value); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
-  return text;
-}
 
 struct Setup {
   unsigned lead = 64, lag = 64;
@@ -956,7 +949,7 @@ HBL_TEST(probe_tod_capture_now) {
     tod_model::Time captured;
     const uint32_t sec_low = watch.read(kRegTodCapSecLo);
     const uint32_t sec_high = watch.read(kRegTodCapSecHi);
-    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
+    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & HBL_TOD_CAP_SEC_HI_SEC_MASK) << 32);
     captured.ns = watch.read(kRegTodCapNs);
     const uint32_t frac = watch.read(kRegTodCapFrac);
     const bool raised = (watch.read(kRegIrqStatus) & kEvTodCapture) != 0;
@@ -1026,7 +1019,7 @@ HBL_TEST(probe_tod_capture_now) {
     tod_model::Time captured;
     const uint32_t sec_low = watch.read(kRegTodCapSecLo);
     const uint32_t sec_high = watch.read(kRegTodCapSecHi);
-    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & 0xFFFF) << 32);
+    captured.sec = uint64_t(sec_low) | (uint64_t(sec_high & HBL_TOD_CAP_SEC_HI_SEC_MASK) << 32);
     captured.ns = watch.read(kRegTodCapNs);
     const uint32_t frac = watch.read(kRegTodCapFrac);
     const bool raised = (watch.read(kRegIrqStatus) & kEvTodCapture) != 0;
