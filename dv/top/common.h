@@ -6,10 +6,8 @@
 #include <cstdio>
 #include <string>
 
-// Offsets and fields come from the header that software sees, so that every
-// test checks it as well. The path is relative to this file because the
-// harness build adds no include folder outside dv/.
-#include "../../sw/hbl_onu_phy_regs.h"
+// offsets and fields from the header that software sees, so the tests check it too
+#include "hbl_onu_phy_regs.h"
 
 // a field by its name in the header, as HBL_FIELD_GET(status, HBL_SYNC_STATUS_LOS)
 #define HBL_FIELD_GET(value, field) (((value) & field##_MASK) >> field##_SHIFT)

@@ -57,11 +57,11 @@ SV_PATHS := $(foreach f,$(SV_SRCS),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
 # model sources that carry no main() of their own
 MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev/null 2>/dev/null | grep -v '^/dev/null')
 CPP_SRCS := $(wildcard $(TOP_DIR)/*.cpp) $(MODEL_SRCS)
-CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h)
+CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h $(REPO)/sw/*.h)
 
 CXX_OPT ?= -O2
 CXX_FLAGS := $(if $(filter verilator,$(SIM)),,$(CXX_OPT)) -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) \
-	-I$(TOP_DIR) -I$(REPO)/dv/model
+	-I$(TOP_DIR) -I$(REPO)/dv/model -I$(REPO)/sw
 CXX_FLAGS += $(HBL_CFG_DEFINES)
 VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
 	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal -Mdir $(OBJ_DIR) -o Vtb_top
