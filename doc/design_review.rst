@@ -60,7 +60,8 @@ First review
      - A grant's outcome is reported once it is final, in queue order.
      - Every top-level upstream test checks one verdict and at most one
        outcome per grant, in order; ``us_loss`` covers loss of sync during
-       a burst. The formal proof of the queue is not written yet.
+       a burst. ``make formal`` proves the verdict and outcome order of the
+       grant scheduler in two small configurations.
    * - DR-6
      - medium
      - The SFC prediction followed the last accepted SFC, so one discarded
@@ -305,7 +306,7 @@ last three rows were faults of the testbench and the model.
      - None. Registering it would move the ISSUED verdict one edge after the
        burst handshake, a change of the specified timing. The path meets
        timing with the port budget of the constraints.
-     - ``make synth``, ``make pnr`` (grant scheduler).
+     - ``make synth``, ``make pnr``.
    * - CR-6
      - low
      - The harness switched its expected profile bank only after reading
@@ -321,6 +322,52 @@ last three rows were faults of the testbench and the model.
      - The model keeps both outcomes inside the window, and arm with disarm
        leaves the capture disarmed.
      - ``probe_tod_capture_now`` (arm sweep and nine loss distances).
+
+Findings of the closure work
+----------------------------
+
+These cases were found while the block was closed for release, by tests
+written from the specification, by the proofs and by planted faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - VF-1
+     - high
+     - In compatibility mode, with a deserializer whose latency repeats every
+       W slips, the slips of a lock that took the slip count past a multiple
+       of W delivered the next PSync one word late, and sync came at the
+       third PSync. The testbench's deserializer dropped a bit at each slip,
+       which hid the case and put burst timing and timestamps a word off
+       after W slips.
+     - The specification states the deserializer's latency at a slip. The
+       frame synchronizer holds its frame count for one word at a slip load
+       whose slips pass a multiple of W.
+     - ``ds_lock_offsets_*_compat``, ``probe_sync_compat_*``,
+       ``slip_us_timing_*``, ``slip_tod_capture_*``, the synchronizer
+       testbench (``test_compat_wrap``), ``make formal`` (``compat_due``).
+   * - VF-2
+     - medium
+     - Two grant-scheduler proof tasks timed out under CI load, and two more
+       came close to the limit.
+     - The scheduler keeps one pair of held issue times. Its setting samples
+       and time keys are taken without reset, as no grant reaches the check
+       stage within three edges of reset. The invariants are proved in five
+       tasks a configuration, each table entry's times in a task of its own.
+     - ``make formal`` (ten grant tasks in two configurations).
+   * - VF-3
+     - low
+     - Planted faults in the statistics snapshot of the scheduler's counters
+       and in the frame table's clear survived the scheduler testbench, which
+       takes its snapshot after traffic has stopped and never clears the
+       table between a frame's PSync mark and its PSBd result.
+     - None in the design. Two testbenches cover the cases.
+     - ``us_counters``, ``us_frame_table``, ``make mutants`` (M72, M75).
 
 Review of the layout constraints
 --------------------------------
