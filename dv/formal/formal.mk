@@ -5,7 +5,7 @@ SBY ?= sby
 FORMAL_OUT := $(OUT)/formal
 FORMAL_SYNC_TASKS := w32 w64 single_w32 single_w64 mode_w32
 FORMAL_SVA_RUNS := w64:BUILD=3 single_w32:BUILD=2,SINGLE_PSYNC=1
-FORMAL_GRANT_TASKS := order entry wait time order_eqd entry_eqd wait_eqd time_eqd
+FORMAL_GRANT_TASKS := ring order entry wait time ring_eqd order_eqd entry_eqd wait_eqd time_eqd
 # the simulator runs of the grant properties, the second with one delay frame
 FORMAL_GRANT_SVA_RUNS := sva: sva_eqd:EQD_FRAMES=1
 FORMAL_GRANT_SVA_RESULTS := $(foreach run,$(FORMAL_GRANT_SVA_RUNS),\
