@@ -424,7 +424,7 @@ HBL_TEST(regs_traffic) {
 
   // sync at the source's bit offset
   const uint64_t limit = h.line_cycle() + 4 * frame_words;
-  while ((read(kSyncStatus) & kSyncStateMask) != 2 && h.line_cycle() < limit)
+  while ((read(kSyncStatus) & kSyncStateMask) != HBL_SYNC_STATE_SYNC && h.line_cycle() < limit)
     h.run_line_cycles(1000);
   expect(kSyncStatus, 2 | (offset << kSyncOffsetShift), "in sync");
   expect(kStatsStatus, 0, "in sync");

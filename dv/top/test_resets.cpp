@@ -319,7 +319,7 @@ void clock_stop_in_sync(Harness& h) {
   };
   auto wait_sync = [&](const std::string& where) {
     const uint64_t limit = h.line_cycle() + 4 * frame_words;
-    while ((read(kSyncStatus, where) & kSyncStateMask) != 2) {
+    while ((read(kSyncStatus, where) & kSyncStateMask) != HBL_SYNC_STATE_SYNC) {
       if (h.line_cycle() > limit)
         h.fatal(where + ": no sync within four frames (bit offset " + std::to_string(offset) + ")");
       h.run_line_cycles(1000);
@@ -578,7 +578,7 @@ HBL_TEST(reset_mid_traffic) {
     h.run_pclk_cycles(2);
     uint32_t status = 0;
     if (h.apb_read(kSyncStatus, status)) h.fail(where + ": SYNC_STATUS read after APB reset failed");
-    else if ((status & kSyncStateMask) != 2)
+    else if ((status & kSyncStateMask) != HBL_SYNC_STATE_SYNC)
       h.fail(where + ": SYNC_STATUS " + hex(status) + " after the APB reset, expected sync");
     h.run_line_cycles(frame_words + frame_words / 2);
     if (tracker.frames_completed() <= before || tracker.beats() == beats)

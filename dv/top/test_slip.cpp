@@ -44,23 +44,23 @@ void relock(UsEnv& env, const std::string& where) {
   const unsigned width = env.build().width;
   const unsigned expected = unsigned(env.slips() % width);
   uint32_t status = env.read(kRegSyncStatus);
-  if ((status & 3) != 2) {
-    h.fail("us: " + where + ": SYNC_STATUS state " + std::to_string(status & 3) +
+  if (HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE) != HBL_SYNC_STATE_SYNC) {
+    h.fail("us: " + where + ": SYNC_STATUS state " + std::to_string(HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE)) +
            " at the second PSync after the loss, " + std::to_string(env.slips()) + " slips since the line reset");
     const uint64_t late = h.line_cycle() + 3 * env.frame_edges();
-    while ((status & 3) != 2 && h.line_cycle() < late) {
+    while (HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE) != HBL_SYNC_STATE_SYNC && h.line_cycle() < late) {
       h.run_line_cycles(1024);
       status = env.read(kRegSyncStatus);
     }
-    if ((status & 3) != 2) h.fatal("us: " + where + ": no sync three frames later either");
+    if (HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE) != HBL_SYNC_STATE_SYNC) h.fatal("us: " + where + ": no sync three frames later either");
     std::printf("slip_us_timing: %s: the block locked %llu edges after the model\n", where.c_str(),
                 static_cast<unsigned long long>(h.line_cycle() - model_sync));
   }
-  const unsigned offset = (status >> 8) & 0x3F;
+  const unsigned offset = HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET);
   if (offset != expected || env.newest_frame()->position != 0)
     h.fail("us: " + where + ": SYNC_STATUS.bit_offset " + std::to_string(offset) + ", expected " +
            std::to_string(expected) + ", PSync at bit " + std::to_string(env.newest_frame()->position));
-  env.write(kRegIrqStatus, 0x7FFFF);
+  env.write(kRegIrqStatus, HBL_IRQ_ALL);
 }
 
 }  // namespace
