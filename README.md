@@ -98,172 +98,212 @@ configuration, checking for latches, loops and undriven or multiply driven
 nets), `make formal` (the proofs of the frame synchronizer and the grant
 scheduler, and the same properties in the simulator), the coverage record
 and `make mutants`, and ends with a line `N passed, N failed`. Verilator
-runs every test in `dv/tests.list`. The simulator runs every unit testbench
+runs every test in `dv/tests.list`, including the top-level tests of the
+parameter-range configurations. The simulator runs every unit testbench
 and the top-level tests named in `dv/tests_sim.list`, one of each kind per
 width, because running the whole list in both would double the CI time for
-little more checking; `make test-all` runs the whole list in both. Line and
-branch coverage slows a Verilator run two to three times, so CI measures it
-over a second run of every unit testbench and the tests named in
-`dv/tests_coverage.list`; `make coverage` measures it over the whole list.
-A test that fails for a known reason is named in `dv/tests_known.list`,
-reported as KNOWN and listed under known issues below; the list is empty
-now.
+little more checking; `make test-all` runs the whole list in both.
 
-`make synth` synthesizes the four builds, and `make pnr` lays out the units
-of the XG-PON W = 32 build one by one (`make pnr-gate` runs the synthesized
-top from unknown state and through one harness test); neither is part of
-CI. The tools, their versions and which one runs each step are described
-in `tools/README.rst`.
+Line and branch coverage slows a Verilator run two to three times, so CI
+makes the Verilator run of every unit testbench and of the tests named in
+`dv/tests_coverage.list` with coverage, in place of a plain run, and
+`make coverage` measures the whole list. The same runs count the cover
+points of the test plan, listed with their scope in
+`dv/cover_points.list`, and the coverage record fails on a bin of its
+scope with no hit. In CI each planted fault of `make mutants` takes the
+passing record of its own test as the baseline. A test that fails for a
+known reason is named in `dv/tests_known.list`, reported as KNOWN and
+listed under known issues below; the list is empty now.
+
+`make synth` synthesizes the four builds, and `make pnr` lays out the
+whole block of each build (`make pnr-gate` runs each routed netlist from
+unknown state through reset and one harness test); neither is part of CI.
+The tools, their versions and which one runs each step are described in
+`tools/README.rst`.
 
 | Folder | Content |
 |---|---|
 | `rtl/` | the design, with the file list `rtl/hbl_onu_phy.f` |
 | `dv/` | unit testbenches, the C++ reference model and top-level harness, formal proofs, mutants, gate-level benches, test inputs in `dv/tests/cases/` |
 | `doc/` | specification, design review and test plan |
-| `syn/` | build wrapper, constraints, and the layout configuration and unit constraints in `syn/pnr/` |
+| `syn/` | build wrapper, constraints, and the layout configuration and table script in `syn/pnr/` |
 | `sw/` | register header |
 | `tools/` | tool-specific make include and scripts |
 
 ## Measured results
 
+The results below come from `make ci` and the make targets named, at the
+commits given under CI time.
+
 | Result | W = 32 | W = 64 | Measured by |
 |---|---|---|---|
 | RS decode latency, the same for every codeword (limit 3P) | 163 cycles (limit 186) | 85 cycles (limit 93) | `make test ONLY='rs_%'` |
 | 20 frames with 16 symbol errors in every codeword, delivered bit-identical to the model | passed, both builds | passed, both builds | `make test ONLY='ds_throughput_%'` |
-| sync at the second PSync from every bit offset, internal and bit-slip mode | passed, both builds | passed, both builds | `make test ONLY='ds_lock_offsets_%'` |
+| sync at the second PSync from every bit offset, internal and bit-slip mode, with a deserializer that meets the latency contract at a slip | passed, both builds | passed, both builds | `make test ONLY='ds_lock_offsets_%'` |
 | three decoys per frame, sync at the second true PSync | passed, both builds | passed, both builds | `make test ONLY='ds_decoys_x%'` |
 | 200 frames with four to eight decoys per frame, no false lock | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_decoys_dense%'` |
 | signal loss at every word of a codeword, TLAST and truncated on the last complete codeword | passed, both builds | passed, both builds | `make test ONLY='ds_truncation%'` |
 | 10,000 random grants per build, first preamble bit and both `tx_en` edges on the bit the model predicts | exact for every burst: XG-PON 8,333 of 8,333, XGS-PON 8,819 of 8,819 | exact for every burst: XG-PON 8,396 of 8,396, XGS-PON 8,818 of 8,818 | `make test ONLY='us_random_%'` |
 | PSBd timestamp equal to the model to the bit, internal and bit-slip mode | passed, both builds, six captures a run | passed, both builds, six captures a run | `make test ONLY='tod_capture_%'` |
-| planted faults (the 45 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs) | 43 killed, 2 proved equivalent by `dv/mutants/equivalent/M32.eqy` and `M49.eqy` | | `make mutants` |
-| frame synchronizer hysteresis, proved by k-induction at the full frame length | proved | proved | `make formal` |
-| grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build | proved (XG-PON) | | `make formal` |
-| RTL line and branch coverage over the unit testbenches and the 33 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of line points (835 of 837), 100 % of branch points (780 of 780) | | `make ci` (record `build/cov/coverage.result`) |
+| burst timing and timestamp after more than 2W slips since the line reset | 96 of 96 bursts exact after 115 slips (XG-PON), 6 of 6 captures after up to 105 slips (XGS-PON) | 96 of 96 bursts exact after 232 slips (XGS-PON), 6 of 6 captures after up to 216 slips (XG-PON) | `make test ONLY='slip_%'` |
+| parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_%'` |
+| parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_%'` |
+| planted faults (the 74 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs) | 70 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 1 survivor waived with its reason (M69) | | `make mutants` |
+| frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
+| grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 52 s | | `make formal` |
+| RTL line and branch coverage, and the test plan's cover points, over the unit testbenches and the 35 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of line points (836 of 838), 100 % of branch points (778 of 778), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
+| the same over every Verilator run of `dv/tests.list` (227 runs, all passed) | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 408 of 408 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
-synthesis estimate after placement and clock tree; no layout has been run.
-The macros are the RS delay buffer (1), the payload buffer (1 at W = 32, 2 at
-W = 64) and the grant queue (4).
+synthesis estimate after placement and clock tree. The macros are the RS
+delay buffer (1), the payload buffer (1 at W = 32, 2 at W = 64) and the
+grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 85,857 | 17,197 | 15,055 | 6 | +158 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 113,837 | 19,025 | 19,048 | 7 | +1,234 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 83,234 | 17,092 | 14,783 | 6 | +212 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 111,109 | 18,914 | 18,676 | 7 | +1,026 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 85,565 | 17,176 | 15,025 | 6 | +68 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 114,086 | 18,997 | 19,041 | 7 | +1,333 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,030 | 17,057 | 14,757 | 6 | +32 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 111,157 | 18,872 | 18,663 | 7 | +1,127 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,755 | 3,506 | 1,771 | 3,488 |
-| frame synchronizer | 459 | 3,458 | 503 | 3,541 |
-| PSBd decoder | 869 | 4,046 | 831 | 4,070 |
-| descrambler | 2,030 | 5,233 | 2,046 | 5,324 |
-| RS decoder control | 1,780 | 4,977 | 1,802 | 5,019 |
-| RS syndromes | 1,870 | 5,080 | 1,948 | 5,052 |
-| RS key equation | 1,392 | 2,691 | 870 | 2,934 |
-| RS correction | 1,912 | 5,141 | 1,781 | 5,149 |
-| delivery | 2,027 | 4,774 | 2,049 | 4,801 |
-| statistics | 1,177 | 4,352 | 1,144 | 4,354 |
-| grant scheduler | 510 | 2,214 | 459 | 2,117 |
-| frame-time table | 1,072 | 4,355 | 1,286 | 4,478 |
-| grant responses | 1,584 | 4,791 | 1,573 | 4,801 |
-| burst builder | 1,245 | 4,139 | 1,349 | 4,543 |
-| payload buffer | 743 | 3,452 | 692 | 3,383 |
-| burst generator | 1,185 | 3,669 | 1,224 | 3,930 |
-| transmit output | 765 | 3,584 | 1,094 | 4,362 |
-| RS(248,232) encoder | 1,358 | 4,646 | 1,337 | 4,205 |
-| time of day | 440 | 3,731 | 534 | 3,746 |
-| profile registers | 1,995 | 5,154 | 2,054 | 5,202 |
-| registers, line side | 1,957 | 5,259 | 1,765 | 5,240 |
-| registers, APB side | 6,130 | 6,088 | 6,160 | 6,139 |
+| aligner | 1,667 | 3,423 | 1,730 | 3,493 |
+| frame synchronizer | 576 | 3,685 | 413 | 3,325 |
+| PSBd decoder | 827 | 4,106 | 831 | 4,103 |
+| descrambler | 2,024 | 5,289 | 2,034 | 5,337 |
+| RS decoder control | 1,871 | 5,120 | 1,702 | 5,022 |
+| RS syndromes | 1,974 | 4,960 | 2,014 | 5,023 |
+| RS key equation | 996 | 2,967 | 1,048 | 2,709 |
+| RS correction | 1,865 | 4,976 | 2,097 | 5,183 |
+| delivery | 1,960 | 4,874 | 1,843 | 4,907 |
+| statistics | 1,172 | 4,362 | 1,142 | 4,356 |
+| grant scheduler | 647 | 1,982 | 440 | 1,880 |
+| frame-time table | 1,186 | 4,363 | 1,307 | 4,529 |
+| grant responses | 1,552 | 4,752 | 1,471 | 4,796 |
+| burst builder | 1,197 | 3,901 | 1,347 | 4,542 |
+| payload buffer | 670 | 3,283 | 789 | 3,386 |
+| burst generator | 1,181 | 3,790 | 1,259 | 3,969 |
+| transmit output | 856 | 3,484 | 1,081 | 4,326 |
+| RS(248,232) encoder | 1,099 | 4,485 | 1,124 | 4,224 |
+| time of day | 709 | 3,815 | 701 | 3,795 |
+| profile registers | 2,139 | 5,031 | 2,050 | 5,403 |
+| registers, line side | 1,863 | 5,205 | 1,633 | 5,248 |
+| registers, APB side | 3,047 | 6,046 | 3,047 | 6,130 |
 
-At W = 32 the worst path of the whole design, by the layout estimate, runs
-inside the grant scheduler, from its check stage to the burst descriptor.
-The time of day, the scheduler and the builder were pipelined inside the
-latencies the specification leaves free, so that no unit has less than
-about 440 ps with an ideal clock at W = 32. The synthesis log reports that
-the same netlists built for speed rather than area would have about
-1,450 ps more at W = 32.
+At W = 32 the least slack with an ideal clock is in the frame synchronizer
+(its candidates into the state register) and the grant scheduler (into its
+LATE flag). The synthesis log reports that the same netlists built for speed
+rather than area would have about 1,450 ps more at W = 32.
 
-The units of the XG-PON W = 32 build (311.04 MHz, 3,215 ps) are laid out
-one by one from one flow configuration (`syn/pnr/config.mk`) and one unit
-constraint file (`syn/pnr/unit.sdc`), with the port budgets of the top's
-constraints, because the whole design exceeds 80,000 cells. Every net is
-routed with no router violation, setup and hold are met at both corners,
-and each routed netlist is proved equal to its RTL (`make pnr`, slack in
-ps, measured at commit 445c0aa before the timing work above):
+The whole block of each build is laid out from one flow configuration
+(`syn/pnr/config.mk`, which takes the build) and the top's constraints
+(`syn/constraints.sdc`), on ASAP7 with the slow (WC) and fast (BC) corners,
+the line clock at 311.04 MHz (W = 32) or 155.52 MHz (W = 64) and the APB
+clock at 100 MHz asynchronous to it. Every port has a minimum and a maximum
+delay. The register-file macros are placed in one column at the left edge
+of the core by `syn/pnr/macro_place.tcl`, which sets the utilization.
+Slack and total negative slack are in ps, after extraction of the routed
+parasitics, and `syn/pnr/table.py` prints the table from the records of
+`make pnr`:
 
-| Unit | Cells | Macros | Area (µm²) | Slow setup | Slow hold | Fast setup | Fast hold |
-|---|---|---|---|---|---|---|---|
-| time of day | 5,447 | 0 | 818 | 217 | 41 | 1,334 | 13 |
-| grant scheduler | 13,365 | 4 | 3,032 | 949 | 39 | 1,290 | 12 |
-| burst builder | 28,912 | 1 | 4,503 | 768 | 32 | 1,394 | 8 |
-| frame synchronizer | 1,620 | 0 | 216 | 987 | 42 | 1,554 | 8 |
-| aligner | 6,410 | 0 | 932 | 2,047 | 38 | 2,216 | 7 |
-| PSBd decoder | 3,798 | 0 | 564 | 1,541 | 36 | 2,178 | 5 |
-| registers | 12,255 | 0 | 1,569 | 1,978 | 45 | 2,159 | 10 |
-| RS decoder | 25,339 | 1 | 3,663 | 2,067 | 39 | 2,208 | 7 |
+| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| XG-PON W = 32 | PASS | 96,225 | 17,144 | 6 | 55,623 | 28.6 % | 854.3 / 0.0 | 49.4 / 0.0 | 1,613.9 / 0.0 | 16.0 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
+| XGS-PON W = 32 | PASS | 95,380 | 17,025 | 6 | 54,621 | 28.9 % | 820.2 / 0.0 | 51.2 / 0.0 | 1,589.9 / 0.0 | 15.9 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
+| XG-PON W = 64 | PASS | 128,068 | 18,965 | 7 | 76,188 | 26.5 % | 3,080.5 / 0.0 | 56.9 / 0.0 | 3,663.7 / 0.0 | 18.2 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
+| XGS-PON W = 64 | PASS | 126,171 | 18,840 | 7 | 74,690 | 26.6 % | 3,211.1 / 0.0 | 57.2 / 0.0 | 3,656.2 / 0.0 | 15.9 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
 
-The same eight units, laid out again from the working tree with the
-timing work in progress, all passed as well (time of day 6,542 cells,
-+328 ps slow setup). `make pnr-gate` ran the whole XG-PON W = 32 netlist
-from unknown state with every control output known after reset, and
-through the harness test `irq`.
+In every build each routed netlist is proved equal to its RTL, and `make
+pnr-gate` starts it from unknown state with every control output known
+after reset and passes the harness test `irq`. The flow pads hold to a
+margin of 20 ps on the global route, which leaves at least 15 ps of hold
+slack at the fast corner after extraction, on top of the constraints' 20 ps
+hold uncertainty. Recovery and removal of every register on the
+synchronized line and APB resets are timed at both corners after placement
+(worst removal slack 21.7 ps at BC). The two stages of each reset
+synchronizer, which take the raw `rst_line_n` and `presetn`, stay untimed,
+because those resets are asserted asynchronously and released through the
+stages themselves. Each clock crossing (the held request bus of the register
+handshake and every synchronizer input) is bounded by a data-path-only
+maximum delay of one line period, the held response bus into `prdata` by
+one APB period, and the clock-stop force into `tx_en` is a false path, each
+with its reason in the constraints. The flow's KLayout step merges the GDS, in which each
+register-file macro, which has LEF and Liberty views only, is an empty cell.
+No sign-off DRC beyond the router's checks and no LVS are run, as the flow
+has none for this PDK.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
 and `make coverage` can also be run on their own.
 
-`.ci/run` on a clean clone with an empty HOME, at commit e41ee3b, ended
-with 332 passed and 0 failed in 21 minutes on eight cores. A two-job run (`JOBS=2`, pinned to two cores) of
-commit 436c55d took 53 minutes and ended with 325 passed and 1 failed, the
-mutant M49, which has since been proved equivalent; the proofs added after
-that commit take about five minutes of one core. Six cores ran that commit
-in 24 minutes.
+### CI time
+
+`.ci/run` on a clean clone with an empty HOME and no compiler cache carried
+over, at commit 7083c0d, ended with 367 passed and 0 failed in 30.0 minutes
+on eight cores. The later commit f7a7ab2 adds the two outcome-ring tasks of
+the grant-scheduler proofs to `make formal` (about 50 s of one core each).
+A two-job run (`JOBS=2`, pinned to two cores while the other six ran the
+layout and coverage runs) of commit f7a7ab2 ended with 369 passed and 0
+failed in 130 minutes (7,817 s), which misses the aim of well under 75
+minutes (see known issues). The commits after f7a7ab2 change documents and
+the register constants of three tests, whose runs were repeated.
 
 ## Known issues
 
-- Coverage in CI is measured over the unit testbenches and the 33 tests of
-  `dv/tests_coverage.list`, not over every Verilator run, because the option
-  makes a run two to three times slower. `make coverage` measures the whole
-  list; it has not been run to the end on the current design. The
-  exclusions (elaboration-only table functions and unreachable default
-  arms) are listed with their reasons in `doc/test_plan.rst`.
-- The grant scheduler is proved in the four-grant build only. The shipped
-  builds hold 160 to 320 grants in register-file macros, which are beyond a
-  proof within the 300 s limit of a task, and are checked by the same
-  properties as assertions in simulation.
-- Layout is run unit by unit on the XG-PON W = 32 build only, with port
-  budgets taken from the top's constraints rather than from the
-  neighbouring units, and the table above predates the timing work; the
-  run on the working tree during that work passed too, but the final RTL
-  has not been laid out. No GDS merge or sign-off DRC is run. The fast-corner
-  hold margin is thin (5 ps in the PSBd decoder). The equivalence check of
-  the routed units allows any power-up state and leaves the register
-  block's clock crossings unchecked.
+- A two-job CI run takes 130 minutes, against an aim of well under 75 and
+  above the 120 minutes that CI allows a run. The checks take about 14,000
+  CPU-seconds: about 5,600 in Verilator tests and unit testbenches, 2,000 in
+  the simulator, 2,550 in the 74 planted faults, 2,800 in 14 harness builds
+  and 900 in the proofs. Eight cores take 30 minutes.
+
+- The exclusions of the line and branch coverage (elaboration-only table
+  functions and unreachable default arms) are listed with their reasons in
+  `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
+  `make coverage`, which is not part of CI. Under coverage, on a loaded
+  machine, the 200-frame decoy tests took 811 s and 765 s of their 900 s
+  limit in that run.
+- The grant scheduler is proved in the four-grant build and in the same
+  build with one delay frame. The shipped builds hold 160 to 320 grants in
+  register-file macros, which are beyond a proof within the 300 s limit of
+  a task, and are checked by the same properties as assertions in
+  simulation.
+- The grant-scheduler proofs are fast only while the task that proves the
+  check stage's times per table entry takes no assumption, because the
+  solver then takes the 26-bit time sums apart quickly. A change that adds
+  one to that task can bring back the time-outs.
+- No sign-off DRC beyond the router's own checks and no LVS are run, as the
+  flow has none for this PDK. The register-file macros have LEF and Liberty
+  views only, so the merged GDS holds an empty cell at each macro. The
+  equivalence check of the routed netlists allows any power-up state and,
+  with two clocks, checks neither glitches nor the paths that cross
+  between them.
 - `grant_rsp` is driven through a multiplexer from the burst builder's
   room rather than from a register, because the ISSUED verdict is given at
-  the burst handshake. It meets timing within the port budget of the
-  constraints.
+  the burst handshake. It meets timing in the layout of every build.
 - The simulator runs the tests in four states from unknown values; the
   random initial state comes from the Verilator runs only.
-- The frame arrival in compatibility mode uses the slip count modulo W, as a
-  deserializer whose delay depends on that count alone gives. The
-  testbench's deserializer drops a bit for each slip, so the upstream timing
-  and the timestamp would be a whole word off after W or more slips since
-  the line reset; the tests stay below that.
+- The deserializer contract of `doc/interface.rst` returns the word
+  boundary to that of no slip at a line reset. The upstream testbench's
+  deserializer does so, but the downstream and time-of-day ones keep their
+  slip phase across a line reset, and no test slips across one with them.
+- The register tests run on the shipped builds only, and the register model
+  of the harness holds their limits (32 grants, 4 delay frames, 4
+  profiles), not those of the parameter-range configurations.
 - The harness samples `tx_en` at line clock edges, so with the line clock
   stopped `us_clock_stop` checks the force through `CDC_STATUS.line_stopped`
   and `tx_en` at every edge after the restart, not the port itself during
   the stop.
 - The mutant table's first 30 rows were written to the table before any
   mutant ran, but the first runs of each of those batches started before the
-  table was committed. The later rows were committed before they ran.
+  table was committed. The later rows were committed before they ran. Row
+  M69 survives and is waived: the count of data words left in a codeword is
+  read only while the burst has FEC and is loaded with the FEC flag, so the
+  fault cannot be seen, but its equivalence proof did not finish in time.
 - When the line domain enters reset, the APB side ends an access at once
   from an asynchronously asserted flag that drives `pready` and `pslverr`,
   and the APB-side clock-stop force gates `tx_en` with no line clock edge.
