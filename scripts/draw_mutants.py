@@ -485,24 +485,29 @@ def draw(unit, seed, table):
         if len(order) < wanted[klass]:
             sys.exit(f"unit {unit}: {len(order)} {klass} lines for {wanted[klass]} mutants")
         for entry in order[:wanted[klass]]:
-            key = f"{entry['file']}:{entry['line']}:{entry['old']}"
-            operator, new = shuffle(entry["options"], seed, f"operator/{key}")[0]
-            test = shuffle(entry["tests"], seed, f"test/{key}")[0]
-            rows.append({
-                "id": f"M{next_id:02d}",
-                "unit": unit,
-                "file": entry["file"],
-                "line": entry["line"],
-                "class": klass,
-                "operator": operator,
-                "old": entry["old"],
-                "new": new.strip(),
-                "test": test,
-                "status": "drawn",
-            })
+            rows.append(mutant_row(entry, unit, klass, next_id, seed))
             next_id += 1
     append_rows(table, rows)
     return rows
+
+
+def mutant_row(entry, unit, klass, number, seed):
+    """A drawn row for one line: its operator and test picked by the seed."""
+    key = f"{entry['file']}:{entry['line']}:{entry['old']}"
+    operator, new = shuffle(entry["options"], seed, f"operator/{key}")[0]
+    test = shuffle(entry["tests"], seed, f"test/{key}")[0]
+    return {
+        "id": f"M{number:02d}",
+        "unit": unit,
+        "file": entry["file"],
+        "line": entry["line"],
+        "class": klass,
+        "operator": operator,
+        "old": entry["old"],
+        "new": new.strip(),
+        "test": test,
+        "status": "drawn",
+    }
 
 
 def batch_files(units, excluded, added):
@@ -579,21 +584,7 @@ def draw_batch(size, seed, table, excluded, added, only_class=None):
         unit = files[path][0]
         for klass in ("control", "data"):
             for entry in lines[path][klass][:quota[path][klass]]:
-                key = f"{entry['file']}:{entry['line']}:{entry['old']}"
-                operator, new = shuffle(entry["options"], seed, f"operator/{key}")[0]
-                test = shuffle(entry["tests"], seed, f"test/{key}")[0]
-                rows.append({
-                    "id": f"M{next_id:02d}",
-                    "unit": unit,
-                    "file": entry["file"],
-                    "line": entry["line"],
-                    "class": klass,
-                    "operator": operator,
-                    "old": entry["old"],
-                    "new": new.strip(),
-                    "test": test,
-                    "status": "drawn",
-                })
+                rows.append(mutant_row(entry, unit, klass, next_id, seed))
                 next_id += 1
     append_rows(table, rows)
     return rows
