@@ -1054,6 +1054,11 @@ can no longer be answered. ``CDC_STATUS.timeout`` is kept.
 Register map
 ~~~~~~~~~~~~
 
+``ID`` holds a fixed block identifier and the release number of the block
+(1.0), and ``BUILD`` holds the configuration the block was built with.
+Software reads both before it programs anything else, because the release
+number changes whenever the register map or the behaviour at the ports does.
+
 .. list-table::
    :header-rows: 1
 
@@ -1066,7 +1071,7 @@ Register map
      - ``ID``
      - RO
      - APB
-     - 0x48424C01
+     - 0x48420100
    * - 0x004
      - ``BUILD``
      - RO
@@ -1302,6 +1307,18 @@ Unused bits read 0 and are ignored on write.
      - Bits
      - Field
      - Meaning
+   * - ``ID``
+     - 7:0
+     - ``minor``
+     - release minor number, 0
+   * - ``ID``
+     - 15:8
+     - ``major``
+     - release major number, 1
+   * - ``ID``
+     - 31:16
+     - ``block``
+     - block identifier, 0x4842
    * - ``BUILD``
      - 7:0
      - ``width``

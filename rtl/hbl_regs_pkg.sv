@@ -94,7 +94,10 @@ package hbl_regs_pkg;
 
   // reset values
 
-  localparam data_t ID_VALUE = 32'h4842_4C01;
+  localparam logic [15:0] ID_BLOCK = 16'h4842;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam data_t ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
   localparam data_t SYNC_CTRL_RESET = 32'h0000_3120;
   localparam data_t LOS_CTRL_RESET = 32'h0000_0040;
   localparam data_t BER_INTERVAL_RESET = 32'h0000_1F40;

@@ -87,7 +87,7 @@
 
 /* reset values */
 
-#define HBL_ID_VALUE                  0x48424C01u
+#define HBL_ID_VALUE                  0x48420100u
 #define HBL_SYNC_CTRL_RESET           0x00003120u
 #define HBL_LOS_CTRL_RESET            0x00000040u
 #define HBL_BER_INTERVAL_RESET        0x00001F40u
@@ -102,6 +102,18 @@
 #define HBL_ISSUE_LEAD_RESET          0x00002000u
 #define HBL_TOD_INCR_W32_RESET        0x3370B96A673Eull
 #define HBL_TOD_INCR_W64_RESET        0x66E172D4CE7Cull
+
+/* ID */
+
+#define HBL_ID_MINOR_SHIFT            0u
+#define HBL_ID_MINOR_MASK             0x000000FFu
+#define HBL_ID_MAJOR_SHIFT            8u
+#define HBL_ID_MAJOR_MASK             0x0000FF00u
+#define HBL_ID_BLOCK_SHIFT            16u
+#define HBL_ID_BLOCK_MASK             0xFFFF0000u
+#define HBL_ID_BLOCK_HAMBLE           0x4842u
+#define HBL_ID_MAJOR_RELEASE          1u
+#define HBL_ID_MINOR_RELEASE          0u
 
 /* BUILD */
 

@@ -485,3 +485,47 @@ HBL_TEST(regs_traffic) {
   }
   if (!captured) h.fail("SFC never read 0xFFFFFFFF");
 }
+
+// identification and build registers, field by field, after power-on reset
+// and after a line reset
+HBL_TEST(regs_id) {
+  h.set_watchdog(1'000'000);
+  settle(h);
+
+  const auto check_id = [&h](const std::string& where) {
+    uint32_t id = 0;
+    uint32_t build = 0;
+    if (h.apb_read(HBL_ID_OFFSET, id)) h.fail(where + ": ID read ended with PSLVERR");
+    if (h.apb_read(HBL_BUILD_OFFSET, build)) h.fail(where + ": BUILD read ended with PSLVERR");
+    if (HBL_FIELD_GET(id, HBL_ID_BLOCK) != 0x4842u) h.fail(where + ": ID block " + hex(id));
+    if (HBL_FIELD_GET(id, HBL_ID_MAJOR) != 1u || HBL_FIELD_GET(id, HBL_ID_MINOR) != 0u)
+      h.fail(where + ": ID release " + hex(id) + ", expected 1.0");
+    if (id != HBL_ID_VALUE) h.fail(where + ": ID " + hex(id) + " differs from the header");
+
+    const unsigned fields[][2] = {
+        {HBL_FIELD_GET(build, HBL_BUILD_WIDTH), static_cast<unsigned>(h.width())},
+        {HBL_FIELD_GET(build, HBL_BUILD_XGSPON), h.xgspon() ? 1u : 0u},
+        {HBL_FIELD_GET(build, HBL_BUILD_MAX_EQD_FRAMES), h.max_eqd_frames()},
+        {HBL_FIELD_GET(build, HBL_BUILD_PROFILES), h.profiles()},
+        {HBL_FIELD_GET(build, HBL_BUILD_MAX_PSYNC_DIST), h.max_psync_dist()},
+        {HBL_FIELD_GET(build, HBL_BUILD_MAX_GRANTS), h.max_grants()},
+    };
+    for (const auto& field : fields)
+      if (field[0] != field[1]) h.fail(where + ": BUILD " + hex(build) + " field " + num(field[0]) + ", expected " + num(field[1]));
+  };
+
+  check_id("after power-on reset");
+
+  // both are APB-domain registers, so they read without error in line reset
+  h.set_line_reset(true);
+  h.run_pclk_cycles(10);
+  check_id("in line reset");
+  h.set_line_reset(false);
+  settle(h);
+  check_id("after line reset");
+
+  // writes are ignored without error
+  if (h.apb_write(HBL_ID_OFFSET, 0)) h.fail("write to ID ended with PSLVERR");
+  if (h.apb_write(HBL_BUILD_OFFSET, 0)) h.fail("write to BUILD ended with PSLVERR");
+  check_id("after writes");
+}
