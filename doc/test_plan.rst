@@ -261,7 +261,8 @@ distance 4).
 delay change to run. The testbench's deserializers follow the latency
 contract of the specification, so the latency returns at every W-th slip
 and W - 1 bits are delivered again. ``ds_lock_offsets`` and the bit-slip
-probes cross that point many times.
+probes cross that point many times. At a line reset the deserializers return
+to the word boundary of no slip.
 
 Unit testbenches and proofs
 ---------------------------

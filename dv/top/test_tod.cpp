@@ -84,6 +84,22 @@ class TodLine {
 
   void slip_request(uint64_t cycle) { slips_.push_back(cycle + 1 + h_.random_below(16)); }
   uint64_t slips() const { return applied_slips_; }
+
+  // At a line reset the word boundary returns to that of no slip, so the
+  // bits skipped by the slips since the last multiple of W come again. Slips
+  // still pending are dropped with the reset.
+  void line_reset() {
+    slips_.clear();
+    const unsigned again = phase_;
+    phase_ = 0;
+    if (!started_ || again == 0) return;
+    if (last_noise_) h_.fatal("a line reset repeats inserted bits");
+    buffer_ &= (static_cast<unsigned __int128>(1) << count_) - 1;
+    buffer_ |= static_cast<unsigned __int128>(last_word_ & ((1ull << again) - 1)) << count_;
+    count_ += again;
+    position_ -= again;
+  }
+
   // the next words lose `bits` line bits, or carry `bits` random bits more
   void drop_bits(unsigned bits) { drop_ += bits; }
   void insert_bits(unsigned bits) { insert_ += bits; }
@@ -114,7 +130,9 @@ class TodLine {
     // last W - 1 bits of the previous word come again.
     while (!slips_.empty() && slips_.front() <= cycle) {
       slips_.pop_front();
-      if (++applied_slips_ % width_ != 0) {
+      applied_slips_++;
+      phase_ = (phase_ + 1) % width_;
+      if (phase_ != 0) {
         discard(1);
       } else {
         if (last_noise_) h_.fatal("a slip repeats inserted bits");
@@ -206,6 +224,7 @@ class TodLine {
   std::vector<Arrival> arrivals_;
   std::deque<uint64_t> slips_;
   uint64_t applied_slips_ = 0;
+  unsigned phase_ = 0;  // slips since the line reset, modulo W
   uint64_t last_word_ = 0;
   bool last_noise_ = false;
   unsigned drop_ = 0;
@@ -1194,6 +1213,7 @@ HBL_TEST(tod_resets) {
     bench.command(kArm, where + " arm");
 
     h.set_line_reset(true);
+    line.line_reset();
     bench.model.line_reset();
     bench.sync.line_reset();
     h.run_line_cycles(1 + h.random_below(60));
