@@ -256,6 +256,10 @@ distance 4).
    * - burst timing and timestamps after more than 2W slips since the line
        reset, at both widths
      - ``slip_us_timing_*``, ``slip_tod_capture_*``
+   * - timestamps to the bit after a line reset in mid-traffic that follows
+       a bit-slip lock, relocked with slips from the word boundary of no slip,
+       at both widths
+     - ``tod_slip_line_reset_*``
 
 ``range_min`` has no delay frames, so its delay is always 0 and it has no
 delay change to run. The testbench's deserializers follow the latency

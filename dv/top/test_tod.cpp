@@ -1262,3 +1262,91 @@ HBL_TEST(tod_resets) {
   }
   std::printf("tod_resets: %llu captures checked\n", static_cast<unsigned long long>(bench.captures_checked));
 }
+
+// Compatibility mode across line resets: lock with slips and capture, reset
+// the line domain in the middle of traffic, then lock with slips again and
+// capture. The deserializer returns to its word boundary of no slip at the
+// reset, so the relock needs as many slips as the count before the reset
+// modulo W, and the timestamp matches the model to the bit only when the
+// block counts its slips from 0 again. Before every second reset a relock
+// moves the frame later by nearly a word, so the count differs from the
+// first lock's.
+HBL_TEST(tod_slip_line_reset) {
+  const unsigned width = unsigned(h.width());
+  const uint64_t resets = h.plusarg("resets", 2);
+  TodBench bench(h, true, unsigned(1 + h.random_below(width - 1)), h.random() & kSfcMask);
+  TodLine& line = bench.line;
+
+  const auto capture = [&](const std::string& where) {
+    bench.wait_quiet();
+    const uint64_t frame = line.frames_arrived() + h.random_below(2);
+    bench.stage_capture(line.sfc_of(frame));
+    bench.command(kArm, where + " arm");
+    bench.run_past(frame);
+    bench.expect_capture("done", where);
+  };
+  const auto start_time = [&](const std::string& where) {
+    stage_random_time(bench);
+    bench.command(kSet, where + " set");
+    bench.stage_incr(random_incr(h, bench.staged.incr));
+    bench.command(kRate, where + " rate");
+  };
+
+  start_time("initial");
+  line.start();
+  bench.wait_sync("first lock");
+  capture("first lock");
+  uint64_t slips_at_reset = 0;
+  for (uint64_t round = 0; round < resets; round++) {
+    const std::string where = "line reset " + std::to_string(round);
+    if (round % 2 == 1) {
+      bench.lose_signal(int(width - 1 - h.random_below(width / 8)));
+      bench.wait_sync(where + ", wide relock before it");
+      capture(where + ", wide relock before it");
+    }
+
+    // in sync, far from both PSyncs
+    bench.run_until(
+        [&] {
+          return line.cycles_since_last_frame(h.line_cycle()) > kQuietAfter &&
+                 line.cycles_to_next_frame() > bench.frame_cycles() / 2;
+        },
+        2 * bench.frame_cycles(), "a reset point");
+    const uint64_t slips_before = line.slips() - slips_at_reset;
+    slips_at_reset = line.slips();
+
+    h.set_line_reset(true);
+    line.line_reset();
+    bench.model.line_reset();
+    bench.sync.line_reset();
+    h.run_line_cycles(1 + h.random_below(60));
+    h.set_line_reset(false);
+    const uint64_t release = h.pclk_cycle();
+    bench.model.line_release(h.line_cycle(), kReleaseLatency);
+    bench.sync.line_release();
+    bench.staged = Staged();
+    bench.staged.incr = nominal_increment(h.width());
+
+    // the configuration is back at its reset values
+    if (h.pclk_cycle() < release + 9) h.run_pclk_cycles(release + 9 - h.pclk_cycle());
+    bench.write(kRegSyncCtrl, kSyncCtrlReset | HBL_SYNC_CTRL_COMPAT_MASK, where);
+    bench.write(kRegIrqEnable, kEvTodCapture, where);
+    start_time(where);
+    bench.wait_sync(where + " relock");
+    const uint64_t slips_after = line.slips() - slips_at_reset;
+    if (slips_after != slips_before % width)
+      h.fail(where + ": " + std::to_string(slips_after) + " slips to relock, the frame needs " +
+             std::to_string(slips_before % width) + " after " + std::to_string(slips_before) +
+             " slips before the reset");
+    std::printf("tod_slip_line_reset: %s after %llu slips, relock with %llu\n", where.c_str(),
+                static_cast<unsigned long long>(slips_before), static_cast<unsigned long long>(slips_after));
+    capture(where);
+  }
+
+  if (bench.captures_checked != 1 + resets + resets / 2)
+    h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(1 + resets + resets / 2) +
+           " captures checked");
+  std::printf("tod_slip_line_reset: %llu captures, %llu syncs, %llu slips in all\n",
+              static_cast<unsigned long long>(bench.captures_checked),
+              static_cast<unsigned long long>(bench.sync.syncs()), static_cast<unsigned long long>(line.slips()));
+}
