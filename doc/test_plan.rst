@@ -260,6 +260,10 @@ distance 4).
        a bit-slip lock, relocked with slips from the word boundary of no slip,
        at both widths
      - ``tod_slip_line_reset_*``
+   * - a line reset in the middle of a delivered frame after a bit-slip
+       lock, then as many slips again, sync at the second PSync and the
+       frames delivered, at both widths
+     - ``ds_lock_line_reset_*``
 
 ``range_min`` has no delay frames, so its delay is always 0 and it has no
 delay change to run. The testbench's deserializers follow the latency

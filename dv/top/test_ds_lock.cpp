@@ -22,6 +22,19 @@ void loss_until(DsBench& bench, uint64_t from, const TxFrame& frame, unsigned of
   bench.serdes.add_drop(from + 4, (current + width - offset) % width);
 }
 
+// The SerDes model keeps its slip count through a line reset, where the
+// deserializer contract returns the word boundary to that of no slip. The
+// slips still missing to the next multiple of W are applied at once at the
+// reset instead, which moves the boundary back by the count modulo W and
+// delivers those bits again. `extra` counts the slips added this way.
+void reset_deserializer(DsBench& bench, uint64_t& extra) {
+  const uint64_t width = uint64_t(bench.width());
+  if (bench.serdes.slips() != bench.slip_pulses + extra) bench.h.fatal("ds: a slip was pending at the line reset");
+  const uint64_t missing = (width - bench.serdes.slips() % width) % width;
+  for (uint64_t i = 0; i < missing; ++i) bench.serdes.slip_pulse(0);
+  extra += missing;
+}
+
 std::vector<unsigned> shuffled(Harness& h, unsigned first, unsigned count) {
   std::vector<unsigned> values;
   for (unsigned i = 0; i < count; ++i) values.push_back(first + i);
@@ -106,6 +119,107 @@ HBL_TEST(ds_lock_offsets) {
   bench.expect_syncs(expected);
   bench.finish();
   bench.report("ds_lock_offsets");
+}
+
+// Compatibility mode across a line reset: lock with slips, reset the line
+// domain in the middle of a delivered frame, and lock again. The deserializer
+// is back at its word boundary of no slip after the reset, so the frames are
+// at the first lock's offset again, and the block must issue as many slips as
+// then and report that offset. Sync comes at the second PSync after the
+// reset, and the frames from there are delivered as the model predicts. A
+// model and scoreboard of their own follow the line up to the reset.
+HBL_TEST(ds_lock_line_reset) {
+  const unsigned width = unsigned(h.width());
+  const unsigned offset = unsigned(1 + h.random_below(width - 1));
+  DsBench bench(h, offset);
+  bench.serdes.set_slip_latency(unsigned(1 + h.random_below(16)));
+  bench.line.add_noise(uint64_t(width) * 400);
+  bench.line.add_frames(8, h.random() & kFieldMask, kPonid);
+  SyncConfig config;
+  config.compat = true;
+  config.psync_dist = std::min(config.psync_dist, h.max_psync_dist());
+
+  Predictor before(h.width());
+  DsChecker before_checker(h, before, &bench.line);
+  bool in_reset = false;
+  bool after = false;
+  h.rx_source = [&](uint64_t cycle, uint64_t& data, bool& sd) {
+    RxWord word = bench.serdes.next(cycle);
+    data = word.data;
+    sd = word.sd;
+    if (after) bench.predictor.push(word);
+    else if (!in_reset) before.push(word);
+  };
+  h.on_line_cycle = [&](uint64_t cycle, const AxiBeat* beat, bool slip) {
+    if (slip) {
+      bench.serdes.slip_pulse(cycle);
+      bench.check_slip(cycle);
+    }
+    if (beat) (after ? bench.checker : before_checker).beat(*beat);
+  };
+  bench.write_sync_config(config);
+  before.set_sync_config(config);
+  bench.serdes.start();
+  const auto& frames = bench.line.frames();
+
+  // first lock at frame 1
+  bench.run_to_word(bench.serdes.word_of(frames[0].line_bit) + 5000);
+  bench.run_to_word(bench.serdes.word_of(frames[1].line_bit) + 4 * bench.words_per_cw());
+  if (bench.slip_pulses != offset)
+    h.fail("ds: " + std::to_string(bench.slip_pulses) + " slips issued for the first lock, the frame needs " +
+           std::to_string(offset));
+  bench.expect_sync_status(2, int(offset), false, "at the first lock");
+  if (before.syncs().size() != 1 || before.syncs()[0].line_bit != int64_t(frames[1].line_bit) ||
+      before.syncs()[0].offset != 0)
+    h.fail("ds: the model did not lock at frame 1 with the PSync at offset 0 before the reset");
+
+  // reset in the middle of frame 3, frames 1 and 2 delivered
+  const uint64_t cut = bench.serdes.word_of(frames[3].line_bit) + 6 * bench.words_per_cw() +
+                       h.random_below(bench.words_per_frame() / 2);
+  bench.run_to_word(cut);
+  if (before_checker.codewords() < 2 * kCodewords)
+    h.fail("ds: " + std::to_string(before_checker.codewords()) + " codewords checked before the reset, expected at least " +
+           std::to_string(2 * kCodewords));
+  uint64_t extra_slips = 0;
+  h.set_line_reset(true);
+  in_reset = true;
+  reset_deserializer(bench, extra_slips);
+  h.run_line_cycles(1 + h.random_below(60));
+  h.set_line_reset(false);
+  const uint64_t release = h.pclk_cycle();
+  bench.predictor = Predictor(h.width());
+  after = true;
+  const uint64_t slips_at_reset = bench.slip_pulses;
+
+  // the configuration is back at its reset values; leave the loss of signal
+  // that the reset starts with and clear what it raised
+  if (h.pclk_cycle() < release + 9) h.run_pclk_cycles(release + 9 - h.pclk_cycle());
+  h.run_line_cycles(8);
+  h.apb_write(kRegIrqStatus, kAllEvents);
+  bench.predictor.clear_events();
+  bench.write_sync_config(config);
+  if (bench.serdes.word_of(frames[4].line_bit) < bench.serdes.words_since_start() + 2000)
+    h.fatal("ds: the reset ended too close to frame 4");
+
+  // second lock at frame 5, at the first lock's offset
+  bench.run_to_word(bench.serdes.word_of(frames[4].line_bit) + 5000);
+  bench.run_to_word(bench.serdes.word_of(frames[5].line_bit) + 4 * bench.words_per_cw());
+  const uint64_t slips = bench.slip_pulses - slips_at_reset;
+  if (slips != offset)
+    h.fail("ds: " + std::to_string(slips) + " slips issued after the line reset, the frame needs " +
+           std::to_string(offset));
+  bench.expect_sync_status(2, int(offset), false, "after the line reset");
+  const auto& syncs = bench.predictor.syncs();
+  if (!syncs.empty() && syncs.back().offset != 0)
+    h.fail("ds: the confirming PSync after the reset arrived at offset " + std::to_string(syncs.back().offset) +
+           " after the slips, not 0");
+
+  bench.run_past_frame(frames[6]);
+  bench.expect_syncs({frames[5].line_bit});
+  bench.finish();
+  std::printf("ds_lock_line_reset: offset %u, %llu codewords checked before the reset\n", offset,
+              static_cast<unsigned long long>(before_checker.codewords()));
+  bench.report("ds_lock_line_reset");
 }
 
 // PSyncs with exactly psync_dist flipped bits lock, with one more they start
