@@ -264,6 +264,9 @@ distance 4).
        lock, then as many slips again, sync at the second PSync and the
        frames delivered, at both widths
      - ``ds_lock_line_reset_*``
+   * - random register accesses and both profile banks against the register
+       model, with the build's limits and clamps
+     - ``regs_random_range_*``, ``regs_profiles_range_*``
 
 ``range_min`` has no delay frames, so its delay is always 0 and it has no
 delay change to run. The testbench's deserializers follow the latency

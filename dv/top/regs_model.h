@@ -93,11 +93,12 @@ constexpr uint32_t profile_address(unsigned profile, unsigned field) {
   return kProfileBase + kProfileStride * profile + 4 * field;
 }
 
-// build constants, the same in the four shipped builds
-constexpr uint32_t kMaxEqdFrames = 4;
-constexpr uint32_t kProfiles = 4;
-constexpr uint32_t kMaxPsyncDist = 4;
-constexpr uint32_t kMaxGrants = 32;
+// limits of the build the harness is made for (Harness::max_grants() and
+// the others give the same values)
+constexpr uint32_t kMaxEqdFrames = HBL_MAX_EQD_FRAMES;
+constexpr uint32_t kProfiles = HBL_PROFILES;
+constexpr uint32_t kMaxPsyncDist = HBL_MAX_PSYNC_DIST;
+constexpr uint32_t kMaxGrants = HBL_MAX_GRANTS;
 constexpr uint32_t kLineBitsPerFrame = HBL_LINE_BITS_PER_FRAME;
 constexpr uint32_t kEqDelayMax = kMaxEqdFrames * kLineBitsPerFrame;
 constexpr uint32_t kIssueLeadMin = HBL_ISSUE_LEAD_MIN;

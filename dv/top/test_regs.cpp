@@ -70,7 +70,8 @@ uint32_t pick_data(Harness& h, uint32_t offset) {
   };
   switch (offset) {
     case kSyncCtrl:
-      data = (data & ~HBL_SYNC_CTRL_PSYNC_DIST_MASK) | HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, 5 + h.random_below(3));
+      data = (data & ~HBL_SYNC_CTRL_PSYNC_DIST_MASK) |
+             HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, kMaxPsyncDist + 1 + h.random_below(7 - kMaxPsyncDist));
       break;
     case kEqDelay:
       data = near(kEqDelayMax);

@@ -110,11 +110,12 @@ HBL_TEST(regs_profiles) {
     check.write(profile_address(profile, field), static_cast<uint32_t>(h.random()),
                 static_cast<uint8_t>(h.random_below(15)), where + " strobe error");
 
-    // gaps in the profile window and profiles past the build's are not registers
+    // gaps in the profile window and profiles past the build's are not
+    // registers; with 8 profiles the one past them lies beyond the window
     for (uint32_t gap = kDelimiterLo + 4; gap < kProfileStride; gap += 4)
       check.read(profile_address(profile, 0) + gap, where + " gap");
-    const uint32_t beyond =
-        profile_address(kProfiles + static_cast<unsigned>(h.random_below(8 - kProfiles)), field);
+    const unsigned past = kProfiles < 8 ? static_cast<unsigned>(h.random_below(8 - kProfiles)) : 0;
+    const uint32_t beyond = profile_address(kProfiles + past, field);
     check.write(beyond, static_cast<uint32_t>(h.random()), 0xF, where + " beyond profiles");
     check.read(beyond, where + " beyond profiles");
     expect_shadow(where + " after the errors");
