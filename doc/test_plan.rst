@@ -256,12 +256,24 @@ distance 4).
    * - burst timing and timestamps after more than 2W slips since the line
        reset, at both widths
      - ``slip_us_timing_*``, ``slip_tod_capture_*``
+   * - timestamps to the bit after a line reset in mid-traffic that follows
+       a bit-slip lock, relocked with slips from the word boundary of no slip,
+       at both widths
+     - ``tod_slip_line_reset_*``
+   * - a line reset in the middle of a delivered frame after a bit-slip
+       lock, then as many slips again, sync at the second PSync and the
+       frames delivered, at both widths
+     - ``ds_lock_line_reset_*``
+   * - random register accesses and both profile banks against the register
+       model, with the build's limits and clamps
+     - ``regs_random_range_*``, ``regs_profiles_range_*``
 
 ``range_min`` has no delay frames, so its delay is always 0 and it has no
 delay change to run. The testbench's deserializers follow the latency
 contract of the specification, so the latency returns at every W-th slip
 and W - 1 bits are delivered again. ``ds_lock_offsets`` and the bit-slip
-probes cross that point many times.
+probes cross that point many times. At a line reset the deserializers return
+to the word boundary of no slip.
 
 Unit testbenches and proofs
 ---------------------------
