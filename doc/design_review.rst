@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who took no part in it
 and worked concrete cases through it. A second review of the plan added five
 cases. Each row gives the failing case, its severity, the fix taken, and the
-test or run that covers it. A row whose test does not exist yet says so.
+test or run that covers it. Tests are named as in ``dv/tests.list``, where
+``*`` in a name stands for any part of an entry's name, and runs by their
+make target. A row whose test does not exist yet says so.
 
 First review
 ------------
@@ -26,16 +28,19 @@ First review
      - Each frame-time table entry stores its frame's upstream start, taken
        with the delay latched at that PSBd, and every grant is timed from
        its own entry.
-     - ``us_eqd_change`` (delay changed up and down with grants of several
-       frames pending, every first bit checked) and ``us_random``.
+     - ``us_eqd_change_*`` (four builds, each with four delay frames) and
+       ``range_max_us_eqd_change`` (delay stepped up and down between frames
+       with grants of the frames on both sides queued, every burst checked
+       to the bit), and ``us_random_*``.
    * - DR-2
      - high
      - The payload stream had no delimiter per grant, so one rejected,
        flushed or underrun grant shifted the payload of every later burst.
      - One TLAST-delimited packet per grant, each sent or discarded exactly
        once, with a length mismatch flagged.
-     - ``us_payload_errors``, ``us_rejected_between`` and ``us_underrun``
-       (each later burst checked bit for bit).
+     - ``us_payload_errors_*`` (underrun, long and abandoned packets),
+       ``us_rejected_between_*`` (rejected), ``us_flush_*`` (flushed) and
+       ``us_underrun_*``, each later burst checked bit for bit.
    * - DR-3
      - high
      - The truncate mark travelled with the codeword in which the signal was
@@ -43,8 +48,10 @@ First review
        TLAST.
      - Loss reaches delivery on a side path around the decoder, naming the
        number of complete codewords, and arrives inside the decode latency.
-     - ``ds_truncation`` (signal loss at every word of a codeword, both
-       widths) and the delivery unit testbench.
+     - ``ds_truncation``, ``ds_truncation_w32``,
+       ``ds_truncation_xgspon_w32`` and ``ds_truncation_xgpon_w64`` (signal
+       loss at every word of a codeword), and ``delivery_w32`` and
+       ``delivery_w64``.
    * - DR-4
      - medium
      - A profile bank commit between the head check and the burst lengthened
@@ -52,15 +59,17 @@ First review
      - Each grant records the bank it was checked with. A commit applies to
        later head checks and reads as pending while a referenced bank is in
        use.
-     - ``us_profile_commit`` and the burst builder testbench (both banks).
+     - ``us_profile_commit_*`` and the burst builder testbench
+       ``us_builder_*`` (both banks).
    * - DR-5
      - medium
      - Bursts were answered at hand-over, so a later loss of signal or
        underrun could not be reported or was reported twice.
      - A grant's outcome is reported once it is final, in queue order.
      - Every top-level upstream test checks one verdict and at most one
-       outcome per grant, in order; ``us_loss`` covers loss of sync during
-       a burst. ``make formal`` proves the verdict and outcome order of the
+       outcome per grant, in order. ``us_loss_xgspon_w64``,
+       ``us_loss_xgpon_w32`` and ``us_loss_frame_*`` cover loss of sync
+       during a burst. ``make formal`` proves the verdict and outcome order of the
        grant scheduler in two small configurations.
    * - DR-6
      - medium
@@ -71,40 +80,44 @@ First review
        restarts at the first valid SFC after sync. A missed capture is
        reported.
      - ``ds_psbd`` (three-flip SFC followed by valid frames, wraparound,
-       real jump) and ``tod_sfc_edges`` (a capture programmed on a discarded
-       superframe).
+       real jump), ``ds_sfc_backward`` (backward jump), and
+       ``tod_sfc_edges`` and ``tod_sfc_edges_w32_compat`` (a capture
+       programmed on a discarded superframe).
    * - DR-7
      - high
      - With a payload stream of W bits, every source gap during a burst had
        to be covered by prefetch, about 124 kbit for a full-frame grant.
      - The payload stream is 2W bits wide, so the source refills at twice
        the line rate.
-     - ``us_duty`` (random gaps at the stated minimum and below it), the
-       burst builder testbench and ``us_random``.
+     - ``us_duty_*`` (source gaps at the stated minimum over long and
+       back-to-back bursts, and below it), ``us_builder_*`` and
+       ``us_random_*``.
    * - DR-8
      - medium
      - The decoder's delay buffer did not fit a 128-row macro at W = 32, and
        sideband made rows wider than 64 bits at W = 64.
      - The buffer holds data only, two 32-bit words share a row, and the
        sideband is regenerated.
-     - The RS decoder testbench with the macro's simulation model, both
-       widths, and ``make synth``.
+     - ``rs_w32`` and ``rs_w64``, which run the RS decoder with the
+       macro's simulation model, and ``make synth``.
    * - DR-9
      - medium
      - Two bursts less than a word apart need one transmit word holding the
        tail of one and the head of the next.
      - The output stage shifts tail and head separately and merges them
        under bit masks.
-     - ``us_two_per_word`` (every relative bit position, both widths, both
-       modes) and the burst builder testbench.
+     - ``us_two_per_word_*`` (every relative bit position, four builds)
+       and ``us_builder_*``.
    * - DR-10
      - medium
      - Four candidates could all be taken by decoys, delaying sync past the
        second PSync.
      - The specification bounds the guarantee at three decoys per frame and
        states that more decoys can delay lock but never cause a false one.
-     - ``ds_decoys`` (three decoys per frame, and 200 frames at a higher
-       density).
+     - ``ds_decoys_xgpon_w32``, ``ds_decoys_xgpon_w64``,
+       ``ds_decoys_xgspon_w32`` and ``ds_decoys_xgspon_w64`` (three decoys
+       per frame), and ``ds_decoys_dense`` and ``ds_decoys_dense_w32`` (200
+       frames with four to eight decoys each).
 
 Second review
 -------------
@@ -127,7 +140,8 @@ Second review
        frame, such a grant is rejected as BAD_FRAME, and transmit enable
        stays low until sync is declared again. The rule is in the
        specification.
-     - ``us_loss`` (a grant for a frame received before the loss).
+     - ``us_loss_xgspon_w64``, ``us_loss_xgpon_w32``, ``us_loss_frame_*``
+       and ``us_flush_*`` (a grant for a frame received before the loss).
    * - SR-2
      - high
      - A rejected grant's packet sits between two valid grants' packets on
@@ -136,7 +150,7 @@ Second review
      - Each grant gets an ISSUED or rejection verdict when checked at the
        head, and the source sends packets for issued grants only. The rule
        is in the specification.
-     - ``us_rejected_between`` (a rejected 60,000-byte grant between two
+     - ``us_rejected_between_*`` (a rejected 60,000-byte grant between two
        bursts 1 µs apart).
    * - SR-3
      - high
@@ -145,10 +159,10 @@ Second review
      - APB accesses time out after 64 ``pclk`` cycles with PSLVERR and a
        pending status. Forcing transmit enable low from the APB domain is
        specified for the upstream path.
-     - ``line_clock_stop``, ``us_clock_stop`` and the register unit
-       testbench. The harness samples ``tx_en`` at line clock edges only, so
-       ``us_clock_stop`` checks the force through ``CDC_STATUS.line_stopped``
-       and ``tx_en`` at every edge after the restart.
+     - ``line_clock_stop``, ``us_clock_stop_*`` and ``regs``. The harness
+       samples ``tx_en`` at line clock edges only, so ``us_clock_stop_*``
+       checks the force through ``CDC_STATUS.line_stopped`` and ``tx_en``
+       at every edge after the restart.
    * - SR-4
      - medium
      - After a line reset, the source carries on with a half-sent packet,
@@ -156,9 +170,9 @@ Second review
      - A line reset cancels every outstanding grant and packet without a
        response. ``line_active`` reports the reset, and the source restarts
        with a new packet.
-     - ``us_line_reset`` (cancelled grants get no response, and a grant, a
-       payload beat and an access in the first cycle after the reset) and
-       the reset tests for ``line_active``.
+     - ``us_line_reset_*`` (cancelled grants get no response,
+       ``line_active`` low in the reset and high after it, and a grant, a
+       payload beat and an access in the first cycle after the reset).
    * - SR-5
      - high
      - Syndromes with S0 = 1 and all others 0, made by 32 errors, give a
@@ -167,8 +181,8 @@ Second review
      - The key-equation unit outputs its register length, and a codeword is
        correctable only when that length, the locator degree and the root
        count are equal and at most 16.
-     - The RS decoder testbench's constructed-syndrome cases (32 and 17
-       errors).
+     - The constructed-syndrome cases of ``rs_w32`` and ``rs_w64`` (32 and
+       17 errors).
 
 Review of the upstream and time-of-day specification
 ----------------------------------------------------
@@ -195,7 +209,7 @@ integrated, and the text was changed for each case below.
        train underran.
      - The source rule counts words, at least 8 x 2W/32 words in every 16
        cycles with ``s_axis_tready`` high.
-     - ``us_duty`` (13-word packet train).
+     - ``us_duty_*`` (13-word packet train).
    * - UR-2
      - high
      - After a 10 µs stop of the line clock, the time base had lost about
@@ -204,13 +218,13 @@ integrated, and the text was changed for each case below.
      - A detected stop is taken as loss of signal when the clock resumes,
        which flushes the upstream path and drops the frame timing, and a
        sticky ``CDC_STATUS.stopped`` bit records it.
-     - ``us_clock_stop`` and ``line_clock_stop``.
+     - ``us_clock_stop_*`` and ``line_clock_stop``.
    * - UR-3
      - high
      - An APB reset during a stop of the line clock lifted the APB-side force
        on ``tx_en`` and left the laser on while ``presetn`` was low.
      - The stop detector is reset by the line reset only.
-     - ``line_clock_stop`` and the register unit testbench (APB reset during a stop).
+     - ``line_clock_stop`` and ``regs`` (APB reset during a stop).
    * - UR-4
      - high
      - Four milliseconds after the last burst p, the modular comparison with
@@ -219,34 +233,40 @@ integrated, and the text was changed for each case below.
      - The block forgets p once its window has ended. This is equivalent to
        the specification's rule, because a grant that is not LATE starts
        more than 4,096 bits after that.
-     - ``us_review_idle`` (an idle period past 2^25 upstream bits).
+     - ``us_review_idle_xgspon_w64`` (an idle period past 2^25 upstream
+       bits).
    * - UR-5
      - medium
      - With one valid grant and seven rejected ones repeating, a verdict was
        due at every edge and no outcome could ever be given.
      - An outcome that has waited 8 edges takes the port. The check edge
        c(k) is defined as the first edge free of an outcome.
-     - The grant scheduler testbench (a verdict and an outcome due at one edge).
+     - ``us_sched_xgspon_w64`` and ``us_sched_xgpon_w32`` (an outcome due
+       at the edge of a verdict, and an outcome forced onto the port after
+       8 edges of a run of 30 verdicts, which only a queue of 30 or more
+       grants can hold).
    * - UR-6
      - medium
      - After a backward SFC jump the frame table held one SFC low byte
        twice, and a grant for the new frame was timed from the old one.
      - A new entry removes an older one with the same low byte, and a frame
        that fails HEC still takes a slot.
-     - ``us_review_cases`` (a backward SFC jump with grants pending).
+     - ``us_review_cases_*`` (a backward SFC jump with grants pending).
    * - UR-7
      - medium
      - A change of the XG-PON strobe phase mid-burst asked for ``tx_en`` 0 on
        a word the block had already presented.
      - The first word of the new phase is the old one's, then ``tx_en`` is 0
        for four strobes and the held bursts are abandoned.
-     - The burst builder testbench (phase changes idle and mid-burst).
+     - ``us_builder_xgpon_w32`` and ``us_builder_range_min``, the XG-PON
+       builds of the burst builder testbench (phase changes idle and
+       mid-burst).
    * - UR-8
      - medium
      - OVERLAP with the lag in force at the check let a grant through whose
        window overlapped the previous one after a lag write.
      - The check uses the lag recorded for the previous burst.
-     - ``us_review_cases`` (lag lowered between two grants).
+     - ``us_review_cases_*`` (lag lowered between two grants).
 
 Review of the upstream and time-of-day RTL
 ------------------------------------------
@@ -272,7 +292,8 @@ last three rows were faults of the testbench and the model.
        in hunt.
      - Only frame tags whose PSync was marked since the last loss are taken
        into the table.
-     - ``us_loss_in_decode`` (4, 8 and 10 edges after the PSync).
+     - ``us_loss_in_decode_k4``, ``us_loss_in_decode_k8`` and
+       ``us_loss_in_decode_w32_k10`` (4, 8 and 10 edges after the PSync).
    * - CR-2
      - medium
      - A grant that passed its checks left ``grant_rsp`` free at its check
@@ -280,8 +301,8 @@ last three rows were faults of the testbench and the model.
        was its check edge by the port's definition, but the grant was issued.
      - An outcome is held back at the check edge of a grant that passes, as
        at a verdict.
-     - ``probe_us_queue_refill``, the grant scheduler testbench (fails on an
-       outcome at a check edge).
+     - ``probe_us_queue_refill``, ``probe_us_queue_refill_w32`` and
+       ``us_sched_*``, which fails on an outcome at a check edge.
    * - CR-3
      - low
      - The time of day carried two seconds when a step and the nanoseconds
@@ -289,7 +310,8 @@ last three rows were faults of the testbench and the model.
        The path lay on the worst timing path of the design.
      - The path is removed, and an assertion holds the unit's step input to
        the limit.
-     - ``tod_w32``, ``tod_w64``, ``probe_tod_steps``.
+     - ``tod_w32``, ``tod_w64``, ``probe_tod_steps`` and
+       ``probe_tod_steps_w32``.
    * - CR-4
      - low
      - Three assertions checked nothing: the outcome patience read stamps
@@ -313,7 +335,7 @@ last three rows were faults of the testbench and the model.
        ``PROFILE_BANK`` back, so grants checked during that read were
        expected on the old bank.
      - The bank switches when the commit's access ends.
-     - ``probe_us_commit_edges``.
+     - ``probe_us_commit_edges`` and ``probe_us_commit_edges_w32``.
    * - CR-7
      - low
      - The time-of-day model never compared a frame whose SFC was decoded
@@ -321,7 +343,8 @@ last three rows were faults of the testbench and the model.
        allows, and took arm and disarm in one write as an arm.
      - The model keeps both outcomes inside the window, and arm with disarm
        leaves the capture disarmed.
-     - ``probe_tod_capture_now`` (arm sweep and nine loss distances).
+     - ``probe_tod_capture_now`` and ``probe_tod_capture_now_w32`` (arm
+       sweep and nine loss distances).
 
 Findings of the closure work
 ----------------------------
@@ -349,8 +372,9 @@ written from the specification, by the proofs and by planted faults.
        frame synchronizer holds its frame count for one word at a slip load
        whose slips pass a multiple of W.
      - ``ds_lock_offsets_*_compat``, ``probe_sync_compat_*``,
-       ``slip_us_timing_*``, ``slip_tod_capture_*``, the synchronizer
-       testbench (``test_compat_wrap``), ``make formal`` (``compat_due``).
+       ``slip_us_timing_*``, ``slip_tod_capture_*``, ``sync_w32`` and
+       ``sync_w64`` (``test_compat_wrap``), ``make formal``
+       (``compat_due``).
    * - VF-2
      - medium
      - Two grant-scheduler proof tasks timed out under CI load, and two more
