@@ -1420,6 +1420,11 @@ Unused bits read 0 and are ignored on write.
      - 15:0
      - ``frames``
      - interval length in frames, reset 8,000 (one second)
+   * - ``SF_SET``, ``SF_CLEAR``, ``SD_SET``, ``SD_CLEAR``
+     - 31:0
+     - ``threshold``
+     - error count of an interval at which signal fail or signal degrade
+       sets or clears, as described under Statistics
    * - ``STATS_STATUS``
      - 0, 1
      - ``sf``, ``sd``
