@@ -38,28 +38,29 @@ Downstream cover points
      - Test
    * - lock at every bit offset 0 to W-1, internal and compatibility mode,
        sync at the second PSync
-     - ``ds_lock_offsets``, ``sync_w32``, ``sync_w64``
+     - ``ds_lock_offsets_*``, ``sync_w32``, ``sync_w64``
    * - PSync distance 0 to 4, exactly the distance accepted, one more refused
-     - ``ds_psync_distance``
+     - ``ds_psync_distance``, ``ds_psync_distance_w32``
    * - three decoys per frame, lock at the second true PSync
-     - ``ds_decoys``
+     - ``ds_decoys_xgpon_w32``, ``ds_decoys_xgpon_w64``, ``ds_decoys_xgspon_w32``,
+       ``ds_decoys_xgspon_w64``
    * - higher decoy density over 200 frames, no false lock
-     - ``ds_decoys_dense``
+     - ``ds_decoys_dense``, ``ds_decoys_dense_w32``
    * - loss of frame after ``loss_count`` missing PSyncs, loss of signal from
        ``rx_sd`` and from a transition-free run, relock
-     - ``ds_lof_los``
+     - ``ds_lof_los``, ``ds_lof_los_w32``
    * - SFC and PON-ID with 0 to 3 flipped bits, SFC wraparound and jump, no
        jump after a discarded frame (DR-6), a backward jump
      - ``ds_psbd``, ``ds_sfc_backward``, ``hec``, ``psbd_w32``, ``psbd_w64``
    * - 16 symbol errors in every codeword of 20 frames, delivered complete
-     - ``ds_throughput``
+     - ``ds_throughput_*``
    * - 17 to 32 errors, flagged and unaltered, counters through snapshots
      - ``ds_uncorrectable``, ``rs_w32``, ``rs_w64``
    * - syndromes made by 32 and by 17 errors that a root count alone passes
        (SR-5)
      - ``rs_w32``, ``rs_w64``
    * - signal loss at every word of a codeword, truncation (DR-3)
-     - ``ds_truncation``, ``delivery_w32``, ``delivery_w64``
+     - ``ds_truncation*``, ``delivery_w32``, ``delivery_w64``
    * - keystream against NumPy for several seeds and reseeds
      - ``scrambler_w32``, ``scrambler_w64``
    * - bit-slip mode at every slip latency from 1 to 16, losses while
@@ -168,6 +169,9 @@ accepted grant gets one verdict and at most one outcome, in order.
    * - the review cases: backward SFC jump, lag lowered between grants, an
        idle period past the time-base half range (UR-4, UR-6, UR-8)
      - ``us_review_*``
+   * - grants on every frame across the SFC wraparound and across a
+       forward and a backward SFC jump
+     - ``us_sfc_edges_*``
    * - loss of signal while the last frame's PSBd is being decoded (CR-1)
      - ``us_loss_in_decode_*``
    * - loss on the first and last word of a burst and one edge either side,
@@ -260,7 +264,7 @@ distance 4).
 ``range_min`` has no delay frames, so its delay is always 0 and it has no
 delay change to run. The testbench's deserializers follow the latency
 contract of the specification, so the latency returns at every W-th slip
-and W - 1 bits are delivered again. ``ds_lock_offsets`` and the bit-slip
+and W - 1 bits are delivered again. ``ds_lock_offsets_*`` and the bit-slip
 probes cross that point many times.
 
 Unit testbenches and proofs
