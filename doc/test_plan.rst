@@ -320,65 +320,114 @@ with coverage writes its counts to ``NAME.bins`` beside its data. The
 coverage record fails when a top-level run has no fresh record, a line of a
 record or of the list is not understood, or a bin of its scope has no hit,
 and it names the bin. Bins counted but not listed are printed and not
-checked. ``UsEnv`` also counts the SFC sequence of the frames in sync
-(``us.sfc_*``), which is printed and not checked.
+checked. In the table, ``*`` in a bin or test name stands for the values
+given in parentheses or for any part of a test's name. The top-level tests
+named are those whose runs hit the harness bins, from the CI set for scope
+``ci``, and the unit testbenches named count the covergroup bins.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Bins
+     - Bins (scope)
+     - Tests that hit them
      - Counted in
    * - HEC with 0 to 3 flipped bits on the SFC and on the PON-ID
-     - ``ds.hec_sfc_flips_*``, ``ds.hec_ponid_flips_*``,
-       ``cg_psbd_frames``, ``cg_hec_flips`` (0 to 4 bits)
+     - ``ds.hec_sfc_flips_*`` and ``ds.hec_ponid_flips_*`` (0 to 3),
+       ``cg_psbd_frames.cp_sfc_flips.flips[*]`` and
+       ``cg_psbd_frames.cp_ponid_flips.flips[*]`` (0 to 3),
+       ``cg_hec_flips.cp_flips.flips_*`` (0 to 4), all ``ci``
+     - ``ds_psbd``, ``psbd_w32``, ``psbd_w64``, ``hec``
      - ``DsBench`` over the frames of each sync period of a passing run,
        ``tb_psbd_chain``, ``tb_hec_decoder``
    * - PSync distance 0 to 4, accepted at the distance and refused at one
        more
-     - ``ds.psync_dist_*_accepted``, ``ds.psync_dist_*_refused``
+     - ``ds.psync_dist_*_accepted`` and ``ds.psync_dist_*_refused`` (0 to
+       4), ``ci``
+     - ``ds_psync_distance``
      - ``ds_psync_distance``, once its sync points have been checked
    * - codewords with 0, 1 to 15, 16 and 17 or more symbol errors
-     - ``ds.cw_errors_*``, ``cg_rs_errors``
+     - ``ds.cw_errors_0`` and ``ds.cw_errors_16`` (``ci``),
+       ``ds.cw_errors_1_15`` and ``ds.cw_errors_17_up`` (``full``),
+       ``cg_rs_errors.cp_errors.errors_*`` (0, 1_15, 16, 17_up, ``ci``)
+     - ``ds_throughput_xgpon_w32`` (16), the other downstream tests (0),
+       ``ds_uncorrectable`` (1 to 15, 17 or more), ``rs_w32``, ``rs_w64``
      - ``DsChecker`` for each codeword checked, ``tb_rs_decoder``
    * - synchronizer transitions: hunt to pre-sync, pre-sync to sync,
        pre-sync to hunt, sync to hunt by loss of frame and by loss of signal
-     - ``ds.sync_*``, ``cg_sync_transitions``
+     - ``ds.sync_*`` (hunt_to_presync, presync_to_sync, presync_to_hunt,
+       sync_to_hunt_lof, sync_to_hunt_los),
+       ``cg_sync_transitions.cp_transition.*`` (the same but
+       presync_to_hunt), all ``ci``
+     - ``ds_lof_los``, ``ds_truncation_short`` (pre-sync to hunt),
+       ``sync_w32``, ``sync_w64``
      - ``DsBench`` from the model's state, which the tests compare with
        ``SYNC_STATUS`` and the events, ``tb_sync`` from the unit's status
    * - SFC wraparound, forward and backward jumps
-     - ``ds.sfc_*``, ``cg_psbd_frames``
+     - ``ds.sfc_wrap``, ``ds.sfc_jump_forward``, ``ds.sfc_jump_backward``,
+       ``cg_psbd_frames.cp_sfc_kind.*`` (wrap, jump_forward,
+       jump_backward), all ``ci``
+     - ``ds_psbd``, ``ds_sfc_backward``, ``psbd_w32``, ``psbd_w64``
      - ``DsBench``, ``tb_psbd_chain``
    * - signal loss at each word of a codeword
-     - ``ds.loss_w64_cw_word_*``, ``ds.loss_w32_cw_word_*``,
-       ``cg_ds_loss_words``
+     - ``ds.loss_w64_cw_word_*`` (0 to 7 ``ci``, 8 to 31 ``full``),
+       ``ds.loss_w32_cw_word_*`` (0 to 62, ``full``),
+       ``cg_ds_loss_words.cp_word.w64_word[*]`` (0 to 30) and
+       ``cg_ds_loss_words.cp_word.w32_word[*]`` (0 to 61), ``ci``
+     - ``ds_truncation_short`` (W = 64, words 0 to 7), ``ds_truncation``
+       (W = 64), ``ds_truncation_w32`` (W = 32), ``delivery_w32``,
+       ``delivery_w64``
      - ``ds_truncation`` once checked, ``tb_ds_delivery``
    * - every grant verdict with FEC on and off
-     - ``us.verdict_*_fec_on``, ``us.verdict_*_fec_off``
+     - ``us.verdict_*_fec_on`` and ``us.verdict_*_fec_off`` (ISSUED, LATE,
+       OVERLAP, BAD_FRAME, BAD_PROFILE, FLUSHED), ``ci``
+     - ``us_random_short_*``, ``us_boundaries_xgspon_w64``,
+       ``us_flush_xgspon_w64`` (FLUSHED)
      - ``UsEnv`` for each verdict that matches the model
    * - each outcome kind
-     - ``us.outcome_*``
+     - ``us.outcome_*`` (SENT, UNDERRUN, ABANDONED), ``ci``
+     - every upstream test (SENT), ``us_payload_errors_xgspon_w64`` and
+       ``us_random_short_*`` (UNDERRUN), ``us_flush_xgspon_w64``
+       (ABANDONED)
      - ``UsEnv`` for each outcome that matches the model
    * - profiles 0 to the build's count, short final codewords of 1 to 57
        words and a full one, XG-PON strobe cycle at the first and last bit
-     - ``us.profile_*``, ``us.fec_final_*``, ``us.strobe_first_*``,
-       ``us.strobe_last_*``, ``cg_us_builder_bursts``
+     - ``us.profile_*`` (0 to 3), ``us.fec_final_*`` (1 to 57 and full),
+       ``us.strobe_first_*`` and ``us.strobe_last_*`` (0 to 3),
+       ``cg_us_builder_bursts.cp_profile.profile[*]`` (0 to 7),
+       ``cg_us_builder_bursts.cp_final_words.words[*]`` (1 to 58),
+       ``cg_us_builder_bursts.cp_first_cycle.cycle[*]`` and
+       ``cg_us_builder_bursts.cp_last_cycle.cycle[*]`` (0 to 3), all ``ci``
+     - ``us_random_short_*``, ``us_fec_xgpon_w32``, ``us_builder_*``
      - ``UsEnv`` for each burst sent exact to the bit, ``tb_us_burst_builder``
        for each burst sent
    * - a grant spanning a downstream frame boundary
-     - ``us.frame_span``
+     - ``us.frame_span``, ``ci``
+     - ``us_random_short_xgpon_w32``
      - ``UsEnv`` for each burst sent exact to the bit
+   * - SFC wraparound, forward and backward jumps between frames in sync
+       while grants are timed from them
+     - ``us.sfc_wrap``, ``us.sfc_jump_forward``, ``us.sfc_jump_backward``,
+       ``full``
+     - ``us_sfc_edges_*``
+     - ``UsEnv`` as each frame of its line arrives, from its own model of
+       the synchronizer
    * - an equalization-delay change with grants pending
-     - ``us.eqd_change_pending``
+     - ``us.eqd_change_pending``, ``ci``
+     - ``us_random_short_*``, ``us_boundaries_xgspon_w64``
      - ``UsEnv`` at the ``EQ_DELAY`` write
    * - two bursts in one transmit word
-     - ``us.two_bursts_one_word``
+     - ``us.two_bursts_one_word``, ``ci``
+     - ``us_random_short_*``, ``us_boundaries_xgspon_w64``
      - ``UsEnv`` for each transmit word that matches the model
    * - time-of-day capture done and missed
-     - ``tod.capture_done``, ``tod.capture_missed``
+     - ``tod.capture_done``, ``tod.capture_missed``, ``ci``
+     - ``tod_capture_*`` and ``tod_sfc_edges`` (done), ``tod_sfc_edges``
+       (missed)
      - the time-of-day bench when the status matches the model
    * - each reset alone in mid-traffic
-     - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``
+     - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``, ``ci``
+     - ``reset_mid_traffic``
      - ``reset_mid_traffic`` once each round has been checked
 
 The strobe cycle of a bit is the line cycle of the four-cycle strobe period
