@@ -409,7 +409,8 @@ named are those whose runs hit the harness bins, from the CI set for scope
        while grants are timed from them
      - ``us.sfc_wrap``, ``us.sfc_jump_forward``, ``us.sfc_jump_backward``,
        ``full``
-     - ``us_sfc_edges_*``
+     - ``us_sfc_edges_*`` (all three), ``us_review_*`` (backward),
+       ``probe_us_sfc_alias`` (forward)
      - ``UsEnv`` as each frame of its line arrives, from its own model of
        the synchronizer
    * - an equalization-delay change with grants pending
