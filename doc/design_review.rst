@@ -28,10 +28,10 @@ First review
      - Each frame-time table entry stores its frame's upstream start, taken
        with the delay latched at that PSBd, and every grant is timed from
        its own entry.
-     - ``us_eqd_change_*`` (four builds, each with four delay frames) and
-       ``range_max_us_eqd_change`` (delay stepped up and down between frames
-       with grants of the frames on both sides queued, every burst checked
-       to the bit), and ``us_random_*``.
+     - ``us_eqd_change_*`` (four builds) and ``range_max_us_eqd_change``,
+       which step the delay up and down between frames at four delay frames
+       with grants of the frames on both sides queued and check every burst
+       to the bit, and ``us_random_*``.
    * - DR-2
      - high
      - The payload stream had no delimiter per grant, so one rejected,
@@ -69,8 +69,8 @@ First review
      - Every top-level upstream test checks one verdict and at most one
        outcome per grant, in order. ``us_loss_xgspon_w64``,
        ``us_loss_xgpon_w32`` and ``us_loss_frame_*`` cover loss of sync
-       during a burst. ``make formal`` proves the verdict and outcome order of the
-       grant scheduler in two small configurations.
+       during a burst. ``make formal`` proves the verdict and outcome order
+       of the grant scheduler in two small configurations.
    * - DR-6
      - medium
      - The SFC prediction followed the last accepted SFC, so one discarded
