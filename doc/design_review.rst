@@ -302,7 +302,7 @@ last three rows were faults of the testbench and the model.
      - An outcome is held back at the check edge of a grant that passes, as
        at a verdict.
      - ``probe_us_queue_refill``, ``probe_us_queue_refill_w32`` and
-       ``us_sched_*``, which fails on an outcome at a check edge.
+       ``us_sched_*`` (any outcome at a check edge fails it).
    * - CR-3
      - low
      - The time of day carried two seconds when a step and the nanoseconds
