@@ -423,8 +423,8 @@ named are those whose runs hit the harness bins, from the CI set for scope
      - ``UsEnv`` for each transmit word that matches the model
    * - time-of-day capture done and missed
      - ``tod.capture_done``, ``tod.capture_missed``, ``ci``
-     - ``tod_capture_*`` and ``tod_sfc_edges`` (done), ``tod_sfc_edges``
-       (missed)
+     - ``tod_capture_xgspon_w64_compat``, ``tod_capture_xgpon_w32_int``
+       and ``tod_sfc_edges`` (done), ``tod_sfc_edges`` (missed)
      - the time-of-day bench when the status matches the model
    * - each reset alone in mid-traffic
      - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``, ``ci``
