@@ -38,28 +38,29 @@ Downstream cover points
      - Test
    * - lock at every bit offset 0 to W-1, internal and compatibility mode,
        sync at the second PSync
-     - ``ds_lock_offsets``, ``sync_w32``, ``sync_w64``
+     - ``ds_lock_offsets_*``, ``sync_w32``, ``sync_w64``
    * - PSync distance 0 to 4, exactly the distance accepted, one more refused
-     - ``ds_psync_distance``
+     - ``ds_psync_distance``, ``ds_psync_distance_w32``
    * - three decoys per frame, lock at the second true PSync
-     - ``ds_decoys``
+     - ``ds_decoys_xgpon_w32``, ``ds_decoys_xgpon_w64``, ``ds_decoys_xgspon_w32``,
+       ``ds_decoys_xgspon_w64``
    * - higher decoy density over 200 frames, no false lock
-     - ``ds_decoys_dense``
+     - ``ds_decoys_dense``, ``ds_decoys_dense_w32``
    * - loss of frame after ``loss_count`` missing PSyncs, loss of signal from
        ``rx_sd`` and from a transition-free run, relock
-     - ``ds_lof_los``
+     - ``ds_lof_los``, ``ds_lof_los_w32``
    * - SFC and PON-ID with 0 to 3 flipped bits, SFC wraparound and jump, no
        jump after a discarded frame (DR-6), a backward jump
      - ``ds_psbd``, ``ds_sfc_backward``, ``hec``, ``psbd_w32``, ``psbd_w64``
    * - 16 symbol errors in every codeword of 20 frames, delivered complete
-     - ``ds_throughput``
+     - ``ds_throughput_*``
    * - 17 to 32 errors, flagged and unaltered, counters through snapshots
      - ``ds_uncorrectable``, ``rs_w32``, ``rs_w64``
    * - syndromes made by 32 and by 17 errors that a root count alone passes
        (SR-5)
      - ``rs_w32``, ``rs_w64``
    * - signal loss at every word of a codeword, truncation (DR-3)
-     - ``ds_truncation``, ``delivery_w32``, ``delivery_w64``
+     - ``ds_truncation*``, ``delivery_w32``, ``delivery_w64``
    * - keystream against NumPy for several seeds and reseeds
      - ``scrambler_w32``, ``scrambler_w64``
    * - bit-slip mode at every slip latency from 1 to 16, losses while
@@ -168,6 +169,9 @@ accepted grant gets one verdict and at most one outcome, in order.
    * - the review cases: backward SFC jump, lag lowered between grants, an
        idle period past the time-base half range (UR-4, UR-6, UR-8)
      - ``us_review_*``
+   * - grants on every frame across the SFC wraparound and across a
+       forward and a backward SFC jump
+     - ``us_sfc_edges_*``
    * - loss of signal while the last frame's PSBd is being decoded (CR-1)
      - ``us_loss_in_decode_*``
    * - loss on the first and last word of a burst and one edge either side,
@@ -271,7 +275,7 @@ distance 4).
 ``range_min`` has no delay frames, so its delay is always 0 and it has no
 delay change to run. The testbench's deserializers follow the latency
 contract of the specification, so the latency returns at every W-th slip
-and W - 1 bits are delivered again. ``ds_lock_offsets`` and the bit-slip
+and W - 1 bits are delivered again. ``ds_lock_offsets_*`` and the bit-slip
 probes cross that point many times. At a line reset the deserializers return
 to the word boundary of no slip.
 
@@ -328,65 +332,115 @@ with coverage writes its counts to ``NAME.bins`` beside its data. The
 coverage record fails when a top-level run has no fresh record, a line of a
 record or of the list is not understood, or a bin of its scope has no hit,
 and it names the bin. Bins counted but not listed are printed and not
-checked. ``UsEnv`` also counts the SFC sequence of the frames in sync
-(``us.sfc_*``), which is printed and not checked.
+checked. In the table, ``*`` in a bin or test name stands for the values
+given in parentheses or for any part of a test's name. The top-level tests
+named are those whose runs hit the harness bins, from the CI set for scope
+``ci``, and the unit testbenches named count the covergroup bins.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Bins
+     - Bins (scope)
+     - Tests that hit them
      - Counted in
    * - HEC with 0 to 3 flipped bits on the SFC and on the PON-ID
-     - ``ds.hec_sfc_flips_*``, ``ds.hec_ponid_flips_*``,
-       ``cg_psbd_frames``, ``cg_hec_flips`` (0 to 4 bits)
+     - ``ds.hec_sfc_flips_*`` and ``ds.hec_ponid_flips_*`` (0 to 3),
+       ``cg_psbd_frames.cp_sfc_flips.flips[*]`` and
+       ``cg_psbd_frames.cp_ponid_flips.flips[*]`` (0 to 3),
+       ``cg_hec_flips.cp_flips.flips_*`` (0 to 4), all ``ci``
+     - ``ds_psbd``, ``psbd_w32``, ``psbd_w64``, ``hec``
      - ``DsBench`` over the frames of each sync period of a passing run,
        ``tb_psbd_chain``, ``tb_hec_decoder``
    * - PSync distance 0 to 4, accepted at the distance and refused at one
        more
-     - ``ds.psync_dist_*_accepted``, ``ds.psync_dist_*_refused``
+     - ``ds.psync_dist_*_accepted`` and ``ds.psync_dist_*_refused`` (0 to
+       4), ``ci``
+     - ``ds_psync_distance``
      - ``ds_psync_distance``, once its sync points have been checked
    * - codewords with 0, 1 to 15, 16 and 17 or more symbol errors
-     - ``ds.cw_errors_*``, ``cg_rs_errors``
+     - ``ds.cw_errors_0`` and ``ds.cw_errors_16`` (``ci``),
+       ``ds.cw_errors_1_15`` and ``ds.cw_errors_17_up`` (``full``),
+       ``cg_rs_errors.cp_errors.errors_*`` (0, 1_15, 16, 17_up, ``ci``)
+     - ``ds_throughput_xgpon_w32`` (16), the other downstream tests (0),
+       ``ds_uncorrectable`` (1 to 15, 17 or more), ``rs_w32``, ``rs_w64``
      - ``DsChecker`` for each codeword checked, ``tb_rs_decoder``
    * - synchronizer transitions: hunt to pre-sync, pre-sync to sync,
        pre-sync to hunt, sync to hunt by loss of frame and by loss of signal
-     - ``ds.sync_*``, ``cg_sync_transitions``
+     - ``ds.sync_*`` (hunt_to_presync, presync_to_sync, presync_to_hunt,
+       sync_to_hunt_lof, sync_to_hunt_los),
+       ``cg_sync_transitions.cp_transition.*`` (the same but
+       presync_to_hunt), all ``ci``
+     - ``ds_lof_los``, ``ds_truncation_short`` (pre-sync to hunt),
+       ``sync_w32``, ``sync_w64``
      - ``DsBench`` from the model's state, which the tests compare with
        ``SYNC_STATUS`` and the events, ``tb_sync`` from the unit's status
    * - SFC wraparound, forward and backward jumps
-     - ``ds.sfc_*``, ``cg_psbd_frames``
+     - ``ds.sfc_wrap``, ``ds.sfc_jump_forward``, ``ds.sfc_jump_backward``,
+       ``cg_psbd_frames.cp_sfc_kind.*`` (wrap, jump_forward,
+       jump_backward), all ``ci``
+     - ``ds_psbd``, ``ds_sfc_backward``, ``psbd_w32``, ``psbd_w64``
      - ``DsBench``, ``tb_psbd_chain``
    * - signal loss at each word of a codeword
-     - ``ds.loss_w64_cw_word_*``, ``ds.loss_w32_cw_word_*``,
-       ``cg_ds_loss_words``
+     - ``ds.loss_w64_cw_word_*`` (0 to 7 ``ci``, 8 to 31 ``full``),
+       ``ds.loss_w32_cw_word_*`` (0 to 62, ``full``),
+       ``cg_ds_loss_words.cp_word.w64_word[*]`` (0 to 30) and
+       ``cg_ds_loss_words.cp_word.w32_word[*]`` (0 to 61), ``ci``
+     - ``ds_truncation_short`` (W = 64, words 0 to 7), ``ds_truncation``
+       (W = 64), ``ds_truncation_w32`` (W = 32), ``delivery_w32``,
+       ``delivery_w64``
      - ``ds_truncation`` once checked, ``tb_ds_delivery``
    * - every grant verdict with FEC on and off
-     - ``us.verdict_*_fec_on``, ``us.verdict_*_fec_off``
+     - ``us.verdict_*_fec_on`` and ``us.verdict_*_fec_off`` (ISSUED, LATE,
+       OVERLAP, BAD_FRAME, BAD_PROFILE, FLUSHED), ``ci``
+     - ``us_random_short_*``, ``us_boundaries_xgspon_w64``,
+       ``us_flush_xgspon_w64`` (FLUSHED)
      - ``UsEnv`` for each verdict that matches the model
    * - each outcome kind
-     - ``us.outcome_*``
+     - ``us.outcome_*`` (SENT, UNDERRUN, ABANDONED), ``ci``
+     - every upstream test (SENT), ``us_payload_errors_xgspon_w64`` and
+       ``us_random_short_*`` (UNDERRUN), ``us_flush_xgspon_w64``
+       (ABANDONED)
      - ``UsEnv`` for each outcome that matches the model
    * - profiles 0 to the build's count, short final codewords of 1 to 57
        words and a full one, XG-PON strobe cycle at the first and last bit
-     - ``us.profile_*``, ``us.fec_final_*``, ``us.strobe_first_*``,
-       ``us.strobe_last_*``, ``cg_us_builder_bursts``
+     - ``us.profile_*`` (0 to 3), ``us.fec_final_*`` (1 to 57 and full),
+       ``us.strobe_first_*`` and ``us.strobe_last_*`` (0 to 3),
+       ``cg_us_builder_bursts.cp_profile.profile[*]`` (0 to 7),
+       ``cg_us_builder_bursts.cp_final_words.words[*]`` (1 to 58),
+       ``cg_us_builder_bursts.cp_first_cycle.cycle[*]`` and
+       ``cg_us_builder_bursts.cp_last_cycle.cycle[*]`` (0 to 3), all ``ci``
+     - ``us_random_short_*``, ``us_fec_xgpon_w32``, ``us_builder_*``
      - ``UsEnv`` for each burst sent exact to the bit, ``tb_us_burst_builder``
        for each burst sent
    * - a grant spanning a downstream frame boundary
-     - ``us.frame_span``
+     - ``us.frame_span``, ``ci``
+     - ``us_random_short_xgpon_w32``
      - ``UsEnv`` for each burst sent exact to the bit
+   * - SFC wraparound, forward and backward jumps between frames in sync
+       while grants are timed from them
+     - ``us.sfc_wrap``, ``us.sfc_jump_forward``, ``us.sfc_jump_backward``,
+       ``full``
+     - ``us_sfc_edges_*`` (all three), ``us_review_*`` (backward),
+       ``probe_us_sfc_alias`` (forward)
+     - ``UsEnv`` as each frame of its line arrives, from its own model of
+       the synchronizer
    * - an equalization-delay change with grants pending
-     - ``us.eqd_change_pending``
+     - ``us.eqd_change_pending``, ``ci``
+     - ``us_random_short_*``, ``us_boundaries_xgspon_w64``
      - ``UsEnv`` at the ``EQ_DELAY`` write
    * - two bursts in one transmit word
-     - ``us.two_bursts_one_word``
+     - ``us.two_bursts_one_word``, ``ci``
+     - ``us_random_short_*``, ``us_boundaries_xgspon_w64``
      - ``UsEnv`` for each transmit word that matches the model
    * - time-of-day capture done and missed
-     - ``tod.capture_done``, ``tod.capture_missed``
+     - ``tod.capture_done``, ``tod.capture_missed``, ``ci``
+     - ``tod_capture_xgspon_w64_compat``, ``tod_capture_xgpon_w32_int``
+       and ``tod_sfc_edges`` (done), ``tod_sfc_edges`` (missed)
      - the time-of-day bench when the status matches the model
    * - each reset alone in mid-traffic
-     - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``
+     - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``, ``ci``
+     - ``reset_mid_traffic``
      - ``reset_mid_traffic`` once each round has been checked
 
 The strobe cycle of a bit is the line cycle of the four-cycle strobe period
