@@ -171,23 +171,43 @@ void rs_encode(const uint8_t* data, uint8_t* parity) {
   store_be64(parity + 24, r3);
 }
 
+namespace {
+
+// remainder of the received word divided by the generator, the coefficient
+// of x^31 first: the parity of its data re-encoded, plus the parity received
+std::array<uint8_t, kRsParity> rs_remainder(const uint8_t* codeword) {
+  std::array<uint8_t, kRsParity> remainder;
+  rs_encode(codeword, remainder.data());
+  for (unsigned i = 0; i < kRsParity; ++i) remainder[i] ^= codeword[kRsK + i];
+  return remainder;
+}
+
+bool all_zero(const std::array<uint8_t, kRsParity>& symbols) {
+  for (uint8_t symbol : symbols) {
+    if (symbol) return false;
+  }
+  return true;
+}
+
+}  // namespace
+
+// Every root of the generator is a root of the word less its remainder, so
+// the syndromes are those of the 32 remainder symbols.
 std::array<uint8_t, kRsParity> rs_syndromes(const uint8_t* codeword) {
   const RsTables& tables = rs_tables();
-  // Horner's rule for all 32 syndromes side by side
+  const std::array<uint8_t, kRsParity> remainder = rs_remainder(codeword);
   std::array<uint8_t, kRsParity> syndrome{};
-  for (unsigned k = 0; k < kRsN; ++k) {
-    const uint8_t symbol = codeword[k];
-    for (unsigned i = 0; i < kRsParity; ++i) syndrome[i] = tables.root[i][syndrome[i]] ^ symbol;
+  if (all_zero(remainder)) return syndrome;
+  for (unsigned i = 0; i < kRsParity; ++i) {
+    const uint8_t* times_root = tables.root[i];
+    uint8_t value = 0;
+    for (unsigned k = 0; k < kRsParity; ++k) value = times_root[value] ^ remainder[k];
+    syndrome[i] = value;
   }
   return syndrome;
 }
 
-bool rs_syndrome_zero(const uint8_t* codeword) {
-  for (uint8_t s : rs_syndromes(codeword)) {
-    if (s) return false;
-  }
-  return true;
-}
+bool rs_syndrome_zero(const uint8_t* codeword) { return all_zero(rs_remainder(codeword)); }
 
 RsResult rs_decode(uint8_t* codeword) {
   RsResult result;

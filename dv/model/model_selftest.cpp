@@ -89,6 +89,16 @@ void dump_keystream(const std::string& path, std::mt19937_64& rng) {
 
 // own checks of the decoders
 
+// the word evaluated at alpha^0 to alpha^31 by Horner's rule, symbol by symbol
+std::array<uint8_t, kRsParity> direct_syndromes(const uint8_t* word) {
+  std::array<uint8_t, kRsParity> syndrome{};
+  for (unsigned i = 0; i < kRsParity; ++i) {
+    const uint8_t root = gf_pow_alpha(int(i));
+    for (unsigned k = 0; k < kRsN; ++k) syndrome[i] = gf_mul(syndrome[i], root) ^ word[k];
+  }
+  return syndrome;
+}
+
 void check_rs(std::mt19937_64& rng) {
   for (unsigned n = 0; n < 300; ++n) {
     uint8_t sent[kRsN];
@@ -101,6 +111,7 @@ void check_rs(std::mt19937_64& rng) {
     for (const SymbolError& error : random_symbol_errors(rng, 0, errors)) word[error.position] ^= error.value;
     uint8_t received[kRsN];
     std::memcpy(received, word, kRsN);
+    check(rs_syndromes(word) == direct_syndromes(word), "rs: syndromes differ from the word evaluated at the roots");
     RsResult result = rs_decode(word);
     if (errors <= kRsT) {
       check(!result.uncorrectable && result.corrected == errors && std::memcmp(word, sent, kRsN) == 0,
