@@ -140,8 +140,25 @@ void Predictor::push(const RxWord& word) {
   if (state_ == State::kSync && sync_word(base, data)) return;
 
   // bits, earliest first
+  int i = 0;
+  if (state_ != State::kSync && candidates_.empty()) {
+    // With no candidate only a window within the PSync distance starts one,
+    // so the windows before the first such are shifted in without the search.
+    bool searched = false;
+    for (; i < width_; ++i) {
+      const uint64_t window = (window_ << 1) | ((data >> (width_ - 1 - i)) & 1);
+      if (window_valid_ >= 63) {
+        if (psync_distance(window) <= lock_cfg_.psync_dist) break;
+        searched = true;
+      }
+      window_ = window;
+      ++window_valid_;
+    }
+    if (searched) state_ = State::kHunt;
+    if (i == width_) return;
+  }
   std::vector<Candidate> winners;
-  for (int i = 0; i < width_; ++i) {
+  for (; i < width_; ++i) {
     uint64_t rx_bit = base + unsigned(i);
     bool value = (data >> (width_ - 1 - i)) & 1;
     window_ = (window_ << 1) | uint64_t(value);
