@@ -54,6 +54,27 @@ const UsGenerator& us_generator() {
   return generator;
 }
 
+// A symbol times the generator coefficients 1 to 16, eight products to a
+// word with the first in the top byte, so the encoder steps a word at a time.
+struct UsFeedback {
+  uint64_t row[256][kUsRsParity / 8];
+  UsFeedback() {
+    const uint8_t* coef = us_generator().coef;
+    for (unsigned value = 0; value < 256; ++value) {
+      for (unsigned word = 0; word < kUsRsParity / 8; ++word) {
+        uint64_t packed = 0;
+        for (unsigned j = 8 * word; j < 8 * word + 8; ++j) packed = (packed << 8) | gf_mul(uint8_t(value), coef[j + 1]);
+        row[value][word] = packed;
+      }
+    }
+  }
+};
+
+const UsFeedback& us_feedback() {
+  static const UsFeedback feedback;
+  return feedback;
+}
+
 // grant descriptor fields, least significant first
 constexpr unsigned kSeedLsb = 0;
 constexpr unsigned kFecLsb = 58;
@@ -188,16 +209,18 @@ const UsFrameTiming* UsFrameTable::find(unsigned sfc_low) const {
 }
 
 void us_rs_parity(const uint8_t* data, unsigned count, uint8_t* parity) {
-  const UsGenerator& generator = us_generator();
-  uint8_t remainder[kUsRsParity] = {};
+  static_assert(kUsRsParity == 16, "two parity words");
+  const UsFeedback& feedback = us_feedback();
+  uint64_t high = 0, low = 0;
   for (unsigned i = 0; i < count; ++i) {
-    const uint8_t feedback = data[i] ^ remainder[0];
-    for (unsigned j = 0; j + 1 < kUsRsParity; ++j) {
-      remainder[j] = remainder[j + 1] ^ gf_mul(feedback, generator.coef[j + 1]);
-    }
-    remainder[kUsRsParity - 1] = gf_mul(feedback, generator.coef[kUsRsParity]);
+    const uint64_t* row = feedback.row[data[i] ^ unsigned(high >> 56)];
+    high = ((high << 8) | (low >> 56)) ^ row[0];
+    low = (low << 8) ^ row[1];
   }
-  std::memcpy(parity, remainder, kUsRsParity);
+  for (unsigned i = 0; i < 8; ++i) {
+    parity[i] = uint8_t(high >> (56 - 8 * i));
+    parity[8 + i] = uint8_t(low >> (56 - 8 * i));
+  }
 }
 
 std::vector<uint8_t> us_keystream(uint64_t seed, uint64_t count) {
