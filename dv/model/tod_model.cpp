@@ -186,8 +186,8 @@ void compare(Capture& capture, PendingFrame& pending) {
 
 void TodModel::advance(const Account& account, uint64_t index, bool apply, std::vector<Account>& out) const {
   // at most two from the arm, each split once more below
-  std::vector<Account> branches(1, account);
-  branches.reserve(4);
+  std::vector<Account>& branches = branches_;
+  branches.assign(1, account);
   if (apply) {
     Account& base = branches.front();
     base.applied = true;
@@ -272,7 +272,8 @@ bool TodModel::edge(uint64_t index, bool pps, uint64_t sec, uint32_t ns) {
   pps_seen_ += pps;
 
   // compare
-  std::vector<Account> matching;
+  std::vector<Account>& matching = matching_;
+  matching.clear();
   for (const Account& account : accounts_) {
     if (!account.known || (account.time.sec == sec && account.time.ns == ns && account.pps == pps))
       matching.push_back(account);
@@ -290,19 +291,18 @@ bool TodModel::edge(uint64_t index, bool pps, uint64_t sec, uint32_t ns) {
   }
 
   // move on, one branch for each admissible start and apply edge
-  std::vector<Account> next;
+  std::vector<Account>& next = next_;
+  next.clear();
   next.reserve(accounts_.size() * 2);
   for (const Account& account : accounts_) {
-    std::vector<Account> starts;
+    Account starts[2] = {account, account};
+    unsigned start_count = 1;
     if (!account.running && starting_ && index >= start_first_) {
-      Account started = account;
-      started.running = true;
-      starts.push_back(started);
-      if (index < start_last_) starts.push_back(account);
-    } else {
-      starts.push_back(account);
+      starts[0].running = true;
+      if (index < start_last_) start_count = 2;
     }
-    for (const Account& base : starts) {
+    for (unsigned s = 0; s < start_count; s++) {
+      const Account& base = starts[s];
       const bool can_apply = open_ && index >= first_edge_ && !base.applied;
       if (can_apply) advance(base, index, true, next);
       advance(base, index, false, next);

@@ -174,6 +174,11 @@ class TodModel {
   std::string last_mismatch_;
   uint64_t pps_seen_ = 0;
   uint64_t edges_seen_ = 0;
+
+  // storage reused at every edge, so that an edge allocates nothing
+  std::vector<Account> matching_;
+  std::vector<Account> next_;
+  mutable std::vector<Account> branches_;
 };
 
 }  // namespace tod_model
