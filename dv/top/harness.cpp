@@ -248,10 +248,12 @@ class HarnessCore {
     eval();
     pclk_cycles++;
 
+    bool bus_changed = false;
     switch (apb_phase) {
       case ApbPhase::kSetup:
         top->penable = 1;
         apb_phase = ApbPhase::kAccess;
+        bus_changed = true;
         break;
       case ApbPhase::kAccess:
         if (ready) {
@@ -260,12 +262,15 @@ class HarnessCore {
           apb_cycles = pclk_cycles - apb_start_pclk;
           apb_idle_bus();
           apb_phase = ApbPhase::kIdle;
+          bus_changed = true;
         }
         break;
       case ApbPhase::kIdle:
         break;
     }
-    eval();
+    // An evaluation with no input changed since the last one leaves the
+    // model as it is, so the bus outputs are evaluated only when they moved.
+    if (bus_changed) eval();
     check_ports();
   }
 
