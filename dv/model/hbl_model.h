@@ -335,6 +335,7 @@ class Predictor {
   void raise(unsigned event);
   int64_t line_bit_of(uint64_t rx_bit) const;
   bool history_bit(uint64_t rx_bit) const;
+  bool candidate_due(uint64_t base) const;
   void lose_signal();
   void hunt_window(uint64_t end_rx, std::vector<Candidate>& winners);
   void sync_bit(uint64_t rx_bit, bool value);

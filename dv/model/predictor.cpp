@@ -141,9 +141,10 @@ void Predictor::push(const RxWord& word) {
 
   // bits, earliest first
   int i = 0;
-  if (state_ != State::kSync && candidates_.empty()) {
-    // With no candidate only a window within the PSync distance starts one,
-    // so the windows before the first such are shifted in without the search.
+  if (state_ != State::kSync && !candidate_due(base)) {
+    // While no candidate falls due in this word, only a window within the
+    // PSync distance changes the candidates, so the windows before the first
+    // such are shifted in without the search.
     bool searched = false;
     for (; i < width_; ++i) {
       const uint64_t window = (window_ << 1) | ((data >> (width_ - 1 - i)) & 1);
@@ -154,7 +155,7 @@ void Predictor::push(const RxWord& word) {
       window_ = window;
       ++window_valid_;
     }
-    if (searched) state_ = State::kHunt;
+    if (searched) state_ = candidates_.empty() ? State::kHunt : State::kPresync;
     if (i == width_) return;
   }
   std::vector<Candidate> winners;
@@ -189,6 +190,23 @@ void Predictor::push(const RxWord& word) {
   for (uint64_t rx_bit = chosen.start_rx; rx_bit < base + unsigned(width_); ++rx_bit) {
     sync_bit(rx_bit, history_bit(rx_bit));
   }
+}
+
+// whether a window ending in the word at `base` can start at or past the
+// expected line bit of a candidate
+bool Predictor::candidate_due(uint64_t base) const {
+  if (candidates_.empty()) return false;
+  if (base < 63) return true;
+  int64_t first_due = INT64_MAX;
+  for (const Candidate& candidate : candidates_) first_due = std::min(first_due, candidate.expected_line_bit);
+  const uint64_t oldest = words_ + 1 - history_count_;
+  const uint64_t first_word = std::max((base - 63) >> width_shift_, oldest);
+  const uint64_t last_word = (base + unsigned(width_) - 64) >> width_shift_;
+  for (uint64_t word = first_word; word <= last_word; ++word) {
+    const int64_t line_bit = history_[word % kHistoryWords].line_bit;
+    if (line_bit != kNoLine && line_bit + width_ - 1 >= first_due) return true;
+  }
+  return false;
 }
 
 void Predictor::lose_signal() {
