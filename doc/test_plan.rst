@@ -81,6 +81,10 @@ Downstream cover points
        clear thresholds, interval changes while running
      - ``probe_back_ber_int1``, ``probe_back_ber_int2``,
        ``probe_back_ber_int3_w32``, ``probe_back_interval_change``
+   * - random bit errors and bursts of random bits from the deserializer,
+       losses of signal of each kind at random words, internal and
+       compatibility mode, every beat, counter and flag against the model
+     - ``ds_line_errors_*`` (four builds)
 
 Register and reset cover points
 -------------------------------

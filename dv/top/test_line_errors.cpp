@@ -1,0 +1,107 @@
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+#include "ds_checker.h"
+#include "harness.h"
+
+using namespace ds;
+
+namespace {
+
+constexpr uint64_t kPonid = 0x4B4B4B4B4B4B4ull;
+
+const char* loss_name(Serdes::Loss kind) {
+  switch (kind) {
+    case Serdes::Loss::kSdLow:
+      return "sd-low";
+    case Serdes::Loss::kFlat:
+      return "flat";
+    default:
+      return "sd-low-flat";
+  }
+}
+
+}  // namespace
+
+// A line with random bit errors from the deserializer, bursts of random bits
+// and losses of signal of every kind at random words, in internal
+// (+compat=0) or compatibility mode (+compat=1). The errors fall anywhere in
+// the frame, the PSync and PSBd included, and sd-low losses move the frame to
+// a new bit offset. Every beat, counter, event, the PSBd registers and the
+// bit-error flags are checked against the model, which sees the same words.
+HBL_TEST(ds_line_errors) {
+  const unsigned width = unsigned(h.width());
+  const unsigned frame_count = unsigned(h.plusarg("frames", 8));
+  const bool compat = h.plusarg("compat", 0) != 0;
+  DsBench bench(h, unsigned(h.random_below(width)));
+  bench.serdes.set_slip_latency(unsigned(1 + h.random_below(16)));
+  bench.line.add_noise(uint64_t(width) * 400);
+  bench.line.add_frames(frame_count, h.random() & kFieldMask, kPonid);
+  const uint64_t total_words = bench.line.bits().size() / width;
+  const uint64_t frame_words = bench.words_per_frame();
+
+  // bit errors at 1e-6 to 3e-4, drawn log-uniform
+  const double rate = 1e-6 * std::pow(300.0, double(h.random_below(1000)) / 1000.0);
+  bench.serdes.set_bit_error_rate(rate);
+
+  // bursts: short ones that a codeword corrects, long ones that it cannot
+  const unsigned bursts = 5 * frame_count;
+  unsigned long_bursts = 0;
+  for (unsigned i = 0; i < bursts; ++i) {
+    const bool long_burst = h.random_below(5) == 0;
+    const unsigned length = long_burst ? 136 + unsigned(h.random_below(264)) : 1 + unsigned(h.random_below(128));
+    long_bursts += long_burst;
+    bench.serdes.add_burst(h.random_below(total_words), unsigned(h.random_below(width)), length);
+  }
+
+  // losses after the first lock, each kind with lengths on both sides of the
+  // transition-free run that raises loss of signal
+  SyncConfig config;
+  config.compat = compat;
+  config.psync_dist = unsigned(h.random_below(h.max_psync_dist() + 1));
+  const unsigned losses = 1 + unsigned(h.random_below(3));
+  std::string loss_text;
+  for (unsigned i = 0; i < losses; ++i) {
+    const uint64_t from = 2 * frame_words + h.random_below(total_words - 3 * frame_words);
+    const unsigned pick = unsigned(h.random_below(3));
+    const Serdes::Loss kind = pick == 0 ? Serdes::Loss::kSdLow : pick == 1 ? Serdes::Loss::kFlat
+                                                                           : Serdes::Loss::kSdLowFlat;
+    const uint64_t count = kind == Serdes::Loss::kFlat ? 1 + h.random_below(2 * config.los_run)
+                                                       : 1 + h.random_below(3000);
+    bench.serdes.add_loss(from, count, kind, h.random_below(2) != 0);
+    if (kind != Serdes::Loss::kFlat) bench.serdes.add_drop(from + 1, unsigned(h.random_below(width)));
+    loss_text += std::string(loss_text.empty() ? "" : ", ") + loss_name(kind) + " " + std::to_string(count) +
+                 " words at " + std::to_string(from);
+  }
+
+  // thresholds around the expected count, so that the flags can move
+  StatsConfig stats;
+  stats.ber_interval = 1 + unsigned(h.random_below(3));
+  const double expected = rate * double(kFrameBits) * stats.ber_interval;
+  stats.sd_set = uint32_t(expected / 2) + 1;
+  stats.sd_clear = uint32_t(expected / 4);
+  stats.sf_set = uint32_t(expected * 2) + 1;
+  stats.sf_clear = uint32_t(expected);
+  bench.write_stats_config(stats);
+  bench.write_sync_config(config);
+  bench.serdes.start();
+
+  const auto& frames = bench.line.frames();
+  bench.run_past_frame(frames.back());
+  bench.finish();
+
+  const Counters& counters = bench.predictor.counters();
+  std::printf("ds_line_errors: %s mode, bit error rate %.2e, %u bursts (%u long), PSync distance %u, losses: %s\n",
+              compat ? "compatibility" : "internal", rate, bursts, long_bursts, config.psync_dist,
+              loss_text.c_str());
+  std::printf("ds_line_errors: model %u corrected symbols, %u corrected bits, %u uncorrectable, %u discarded, "
+              "%u truncated, %u PSyncs missed, events %s\n",
+              counters.corrected_symbols, counters.corrected_bits, counters.uncorrectable_cws,
+              counters.frames_discarded, counters.frames_truncated, counters.psync_missed,
+              event_list(bench.predictor.event_mask()).c_str());
+  if (bench.checker.frames() == 0) h.fail("ds: no frame delivered in " + std::to_string(frame_count) + " frames");
+  if (counters.corrected_bits == 0) h.fail("ds: the model corrected no bit, so the errors did not reach a codeword");
+  bench.report("ds_line_errors");
+}
+
