@@ -113,6 +113,10 @@ Register and reset cover points
      - ``probe_back_apb_traffic``, ``regs_traffic``
    * - line reset during delivery and around the last beat
      - ``probe_back_line_reset``
+   * - APB reset alone while frames with errors are delivered, some with a
+       read in flight, SYNC_STATUS read first after each, every beat
+       against the model
+     - ``ds_apb_reset``, ``ds_apb_reset_w32``
 
 Upstream cover points
 ---------------------

@@ -105,3 +105,42 @@ HBL_TEST(ds_line_errors) {
   bench.report("ds_line_errors");
 }
 
+// APB resets alone while frames with correctable errors are delivered, half
+// of them with a read in flight: delivery carries on undisturbed, the first
+// access, in the first pclk cycle after each reset ends, reads SYNC_STATUS in
+// sync, and every beat, counter, event and register matches the model.
+HBL_TEST(ds_apb_reset) {
+  const unsigned width = unsigned(h.width());
+  const unsigned frame_count = unsigned(h.plusarg("frames", 6));
+  DsBench bench(h, unsigned(h.random_below(width)));
+  bench.line.add_noise(uint64_t(width) * 400);
+  bench.line.add_frames(frame_count, h.random() & kFieldMask, kPonid, 1 + unsigned(h.random_below(kRsT)));
+  bench.write_sync_config(SyncConfig());
+  bench.serdes.start();
+
+  const auto& frames = bench.line.frames();
+  const uint64_t frame_words = bench.words_per_frame();
+  unsigned resets = 0;
+  for (unsigned k = 2; k < frame_count; ++k) {
+    const std::string where = "APB reset in frame " + std::to_string(k);
+    bench.run_to_word(bench.serdes.word_of(frames[k].line_bit) + h.random_below(frame_words - 64));
+    if (h.random_below(2)) {
+      h.apb_start(false, kRegSfcLo, 0);
+      h.run_pclk_cycles(h.random_below(4));
+    }
+    h.set_apb_reset(true);
+    h.run_pclk_cycles(1 + h.random_below(50));
+    h.set_apb_reset(false);
+    bench.expect_sync_status(2, -1, false, where + ", first access");
+    ++resets;
+  }
+
+  bench.run_past_frame(frames.back());
+  bench.expect_syncs({frames[1].line_bit});
+  bench.finish();
+  if (bench.checker.frames() != frame_count - 1) {
+    h.fail("ds: " + std::to_string(bench.checker.frames()) + " frames delivered across " + std::to_string(resets) +
+           " APB resets, expected " + std::to_string(frame_count - 1));
+  }
+  bench.report("ds_apb_reset");
+}
