@@ -22,6 +22,23 @@ const char* loss_name(Serdes::Loss kind) {
   }
 }
 
+// PSync, HEC and jump counters against the model, at a time when no PSBd is
+// being checked
+void check_sync_counters(DsBench& bench, const std::string& where) {
+  Harness& h = bench.h;
+  if (h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK)) h.fail("ds: SNAPSHOT write failed");
+  const Counters& model = bench.predictor.counters();
+  const uint32_t seen[4] = {bench.read(HBL_PSYNC_MISSED_OFFSET), bench.read(HBL_SFC_HEC_FAILS_OFFSET),
+                            bench.read(HBL_PONID_HEC_FAILS_OFFSET), bench.read(HBL_SFC_JUMPS_OFFSET)};
+  const uint32_t expected[4] = {model.psync_missed, model.sfc_hec_fails, model.ponid_hec_fails, model.sfc_jumps};
+  for (unsigned i = 0; i < 4; ++i) {
+    if (seen[i] != expected[i]) {
+      h.fail("ds: counter " + std::string(counter_name(6 + i)) + " reads " + std::to_string(seen[i]) + ", model " +
+             std::to_string(expected[i]) + " " + where);
+    }
+  }
+}
+
 }  // namespace
 
 // A line with random bit errors from the deserializer, bursts of random bits
@@ -53,6 +70,25 @@ HBL_TEST(ds_line_errors) {
     const unsigned length = long_burst ? 136 + unsigned(h.random_below(264)) : 1 + unsigned(h.random_below(128));
     long_bursts += long_burst;
     bench.serdes.add_burst(h.random_below(total_words), unsigned(h.random_below(width)), length);
+  }
+
+  // bursts aimed at the PSync, SFC and PON-ID structures of later frames, and
+  // at three PSyncs in a row for a loss of frame; slips and drops can move a
+  // frame by less than a word before its burst arrives
+  const auto& frames = bench.line.frames();
+  unsigned aimed = 0;
+  auto aim = [&](const TxFrame& frame, unsigned structure, unsigned length) {
+    const uint64_t bit = frame.line_bit + 64 * structure + h.random_below(64);
+    bench.serdes.add_burst(bench.serdes.word_of(bit), bench.serdes.offset_of(bit), length);
+    ++aimed;
+  };
+  for (unsigned k = 2; k < frame_count; ++k) {
+    if (h.random_below(3) == 0) aim(frames[k], 1 + unsigned(h.random_below(2)), 4 + unsigned(h.random_below(44)));
+    if (h.random_below(6) == 0) aim(frames[k], 0, 8 + unsigned(h.random_below(56)));
+  }
+  if (frame_count > 6 && h.random_below(3) == 0) {
+    const unsigned first = 2 + unsigned(h.random_below(frame_count - 5));
+    for (unsigned k = first; k < first + 3; ++k) aim(frames[k], 0, 128);
   }
 
   // losses after the first lock, each kind with lengths on both sides of the
@@ -87,18 +123,25 @@ HBL_TEST(ds_line_errors) {
   bench.write_sync_config(config);
   bench.serdes.start();
 
-  const auto& frames = bench.line.frames();
+  // the PSBd counters halfway through every frame, so that a difference shows
+  // in the frame that caused it
+  for (size_t k = 1; k < frames.size(); ++k) {
+    bench.run_to_word(bench.serdes.word_of(frames[k].line_bit + kFrameBits / 2));
+    check_sync_counters(bench, "halfway through frame " + std::to_string(k));
+  }
+
   bench.run_past_frame(frames.back());
   bench.finish();
 
   const Counters& counters = bench.predictor.counters();
-  std::printf("ds_line_errors: %s mode, bit error rate %.2e, %u bursts (%u long), PSync distance %u, losses: %s\n",
-              compat ? "compatibility" : "internal", rate, bursts, long_bursts, config.psync_dist,
+  std::printf("ds_line_errors: %s mode, bit error rate %.2e, %u bursts (%u long, %u aimed at the PSBd), PSync "
+              "distance %u, losses: %s\n",
+              compat ? "compatibility" : "internal", rate, bursts, long_bursts, aimed, config.psync_dist,
               loss_text.c_str());
   std::printf("ds_line_errors: model %u corrected symbols, %u corrected bits, %u uncorrectable, %u discarded, "
-              "%u truncated, %u PSyncs missed, events %s\n",
+              "%u truncated, %u PSyncs missed, %u PON-ID HEC fails, events %s\n",
               counters.corrected_symbols, counters.corrected_bits, counters.uncorrectable_cws,
-              counters.frames_discarded, counters.frames_truncated, counters.psync_missed,
+              counters.frames_discarded, counters.frames_truncated, counters.psync_missed, counters.ponid_hec_fails,
               event_list(bench.predictor.event_mask()).c_str());
   if (bench.checker.frames() == 0) h.fail("ds: no frame delivered in " + std::to_string(frame_count) + " frames");
   if (counters.corrected_bits == 0) h.fail("ds: the model corrected no bit, so the errors did not reach a codeword");
