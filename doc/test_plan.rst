@@ -85,6 +85,9 @@ Downstream cover points
        losses of signal of each kind at random words, internal and
        compatibility mode, every beat, counter and flag against the model
      - ``ds_line_errors_*`` (four builds)
+   * - loss of signal in sync from each word that carries a bit of an
+       expected PSync and from the word after it, PSync counter and events
+     - ``ds_los_at_psync``, ``ds_los_at_psync_w32`` (known issue at W = 32)
 
 Register and reset cover points
 -------------------------------

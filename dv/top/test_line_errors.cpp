@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "ds_checker.h"
 #include "harness.h"
@@ -186,4 +187,40 @@ HBL_TEST(ds_apb_reset) {
            " APB resets, expected " + std::to_string(frame_count - 1));
   }
   bench.report("ds_apb_reset");
+}
+
+// Loss of signal in sync from each word that carries a bit of an expected
+// PSync, and from the word after it, at a bit offset that spreads the PSync
+// over two or three words. The PSync counter, the events and the relock
+// follow the model.
+HBL_TEST(ds_los_at_psync) {
+  const unsigned width = unsigned(h.width());
+  DsBench bench(h, 1 + unsigned(h.random_below(width - 1)));
+  bench.line.add_noise(uint64_t(width) * 400);
+  const unsigned cases = 4;
+  bench.line.add_frames(3 * cases + 3, h.random() & kFieldMask, kPonid);
+  bench.write_sync_config(SyncConfig());
+  bench.serdes.start();
+
+  // frame 1 confirms sync; each case loses frame f, relocks on f + 1 and f + 2
+  const auto& frames = bench.line.frames();
+  std::vector<uint64_t> syncs = {frames[1].line_bit};
+  for (unsigned c = 0; c < cases; ++c) {
+    const TxFrame& lost = frames[2 + 3 * c];
+    const uint64_t first = bench.serdes.word_of(lost.line_bit);
+    const uint64_t last = bench.serdes.word_of(lost.line_bit + 63);
+    const std::string where = "with the loss from word " + std::to_string(c) + " of the PSync (words " +
+                              std::to_string(first) + " to " + std::to_string(last) + ", offset " +
+                              std::to_string(bench.serdes.offset_of(lost.line_bit)) + ")";
+    bench.serdes.add_loss(first + c, 300, Serdes::Loss::kSdLow);
+    bench.run_to_word(first + c + 400);
+    bench.expect_sync_status(0, -1, false, where);
+    check_sync_counters(bench, where);
+    syncs.push_back(frames[4 + 3 * c].line_bit);
+    bench.run_to_word(bench.serdes.word_of(frames[4 + 3 * c].line_bit) + 1000);
+  }
+  bench.run_past_frame(frames.back());
+  bench.expect_syncs(syncs);
+  bench.finish();
+  bench.report("ds_los_at_psync");
 }
