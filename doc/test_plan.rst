@@ -82,6 +82,13 @@ Downstream cover points
        clear thresholds, interval changes while running
      - ``probe_back_ber_int1``, ``probe_back_ber_int2``,
        ``probe_back_ber_int3_w32``, ``probe_back_interval_change``
+   * - random bit errors and bursts of random bits from the deserializer,
+       losses of signal of each kind at random words, internal and
+       compatibility mode, every beat, counter and flag against the model
+     - ``ds_line_errors_*`` (four builds)
+   * - loss of signal in sync from each word that carries a bit of an
+       expected PSync and from the word after it, PSync counter and events
+     - ``ds_los_at_psync``, ``ds_los_at_psync_w32`` (known issue at W = 32)
 
 Register and reset cover points
 -------------------------------
@@ -110,6 +117,10 @@ Register and reset cover points
      - ``probe_back_apb_traffic``, ``regs_traffic``
    * - line reset during delivery and around the last beat
      - ``probe_back_line_reset``
+   * - APB reset alone while frames with errors are delivered, some with a
+       read in flight, SYNC_STATUS read first after each, every beat
+       against the model
+     - ``ds_apb_reset``, ``ds_apb_reset_w32``
 
 Upstream cover points
 ---------------------
