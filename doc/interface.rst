@@ -1086,7 +1086,7 @@ number changes whenever the register map or the behaviour at the ports does.
      - ``SYNC_CTRL``
      - RW
      - line
-     - 0x00003120
+     - 0x00003120, see ``psync_dist``
    * - 0x104
      - ``LOS_CTRL``
      - RW
@@ -1372,8 +1372,9 @@ Unused bits read 0 and are ignored on write.
    * - ``SYNC_CTRL``
      - 6:4
      - ``psync_dist``
-     - PSync match distance, reset 2; a larger value than the build maximum
-       is stored as the maximum
+     - PSync match distance, reset 2 or the build maximum where that is
+       smaller; a larger value than the build maximum is stored as the
+       maximum
    * - ``SYNC_CTRL``
      - 10:8
      - ``confirm_count``

@@ -85,7 +85,7 @@
 #define HBL_US_FLUSHED_OFFSET         0x1C8u
 #define HBL_US_LENGTH_MISMATCH_OFFSET 0x1CCu
 
-/* reset values */
+/* reset values; SYNC_CTRL.psync_dist resets to the build maximum where that is below 2 */
 
 #define HBL_ID_VALUE                  0x48420100u
 #define HBL_SYNC_CTRL_RESET           0x00003120u
