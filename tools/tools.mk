@@ -1,6 +1,8 @@
 # simulator
 SIM_TAG := poppy
 SIM_RUN := bash tools/sim.sh
+# the same for a mutant's run, which also tells refused sources from a failed run
+MUTANT_SIM_RUN := bash tools/sim_outcome.sh
 
 # harness builds of dv/top/top.mk, by runner
 VERILATE_poppy := poppy verilate
