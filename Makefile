@@ -158,12 +158,13 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 }' $(MUTANT_TABLE))
 MUTANT_RESULTS := $(addprefix $(OUT)/mutants/,$(addsuffix .result,$(MUTANT_IDS)))
 
-# In make ci a mutant waits for the run of its test on the design, whose
-# passing record then serves as the mutant's baseline, so that run is not made
-# a second time in a copy.
+# A mutant runs in the simulator, or in Verilator where the runner keeps it
+# there, and in make ci it waits for the run of its test on the design in the
+# same runner, whose passing record then serves as the mutant's baseline, so
+# that run is not made a second time in a copy.
+export MUTANT_SIM_RUN
 ifneq ($(filter ci all,$(or $(MAKECMDGOALS),all)),)
-MUTANT_TESTS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 ":" $$9 ".verilator" }' \
-  $(MUTANT_TABLE))
+MUTANT_TESTS := $(shell SIM_TAG=$(SIM_TAG) bash dv/mutants/run_mutant.sh --tests $(MUTANT_IDS))
 ci_record = $(if $(filter $(1),$(CI_COVERED_IDS)),$(COVERAGE_CI_OUT)/test/$(1).result,\
   $(if $(filter $(1),$(CI_TEST_IDS)),$(OUT)/test/$(1).result))
 $(foreach pair,$(MUTANT_TESTS),$(eval $(OUT)/mutants/$(word 1,$(subst :, ,$(pair))).result: \

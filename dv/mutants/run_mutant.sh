@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run_mutant.sh ID [OUTDIR]
 #        dv/mutants/run_mutant.sh --summary OUTDIR ID..
+#        dv/mutants/run_mutant.sh --tests ID..
 # run from the repository root; reads MUTANT_TABLE, MUTANT_WAIVERS,
-# MUTANT_TIMEOUT, MUTANT_BASELINE_FROM and the variables of dv/run_test.sh
+# MUTANT_TIMEOUT, MUTANT_BASELINE_FROM, MUTANT_RUNNER, MUTANT_SIM_RUN and the
+# variables of dv/run_test.sh
 
 # The record OUTDIR/ID.result is one line starting with killed, survived,
 # no-build, line-gone, removed or error. The script exits 0 once it is
@@ -13,6 +15,38 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 waiver_limit=2
 export PYTHONDONTWRITEBYTECODE=1
+
+# Every row runs in the simulator, which compiles a testbench in seconds,
+# except the rows below. Each was killed in Verilator but survives in the
+# simulator, so it keeps its Verilator run and no kill is lost.
+verilator_rows=(
+)
+
+# runner ID: the runner of a row, or MUTANT_RUNNER where it is set
+runner_of() {
+  local row
+  if [[ -n ${MUTANT_RUNNER:-} ]]; then
+    echo "$MUTANT_RUNNER"
+    return
+  fi
+  for row in "${verilator_rows[@]}"; do
+    if [[ ${row%% *} == "$1" ]]; then
+      echo verilator
+      return
+    fi
+  done
+  echo "${SIM_TAG:-}"
+}
+
+# the test id of each row, as ID:NAME.RUNNER
+if [[ ${1:-} == --tests ]]; then
+  shift
+  for id in "$@"; do
+    test=$(awk -F'\t' -v id="$id" '$1 == id { print $9 }' "$table")
+    echo "$id:$test.$(runner_of "$id")"
+  done
+  exit 0
+fi
 
 # chain testbenches that the test list does not name yet
 fallback_tests=(
@@ -78,6 +112,18 @@ IFS=$'\t' read -r _ unit file line class operator old new test status < <(
   awk -F'\t' -v id="$id" '$1 == id' "$table")
 [[ -n ${test:-} ]] || record error "(not in $table)"
 [[ $status == drawn ]] || record removed "($status)"
+runner=$(runner_of "$id")
+[[ -n $runner ]] || record error "$test (no simulator configured, SIM_TAG is empty)"
+run_id=$test.$runner
+
+# The mutant's simulator run goes through a hook that also tells refused
+# sources from a failed run, in the file outcome of the run's folder.
+sim_run=${SIM_RUN:-}
+if [[ $runner != verilator ]]; then
+  [[ -n $sim_run && -n ${MUTANT_SIM_RUN:-} ]] ||
+    record error "$test (SIM_RUN or MUTANT_SIM_RUN not set, run it through make)"
+  sim_run=$MUTANT_SIM_RUN
+fi
 
 # list LIST: the test list with the fallback entry for the row's test
 with_fallback() {
@@ -93,12 +139,12 @@ with_fallback() {
 # copy of the sources
 rm -rf "$root"
 mkdir -p "$tree"
-cp -r "$repo/rtl" "$repo/dv" "$tree/"
+cp -r "$repo/rtl" "$repo/dv" "$repo/tools" "$tree/"
 with_fallback "$tree/dv/tests.list"
 
 # the test must pass on the copy without the fault, once per test and sources
 source_hash() {
-  (cd "$1" && find rtl dv -path dv/mutants -prune -o -type f -print | LC_ALL=C sort |
+  (cd "$1" && find rtl dv tools -path dv/mutants -prune -o -type f -print | LC_ALL=C sort |
     xargs cat | sha256sum)
 }
 sources=$(source_hash "$tree")
@@ -112,9 +158,9 @@ reuse_baseline() {
   local folder
   [[ -n ${MUTANT_BASELINE_FROM:-} && $(source_hash "$repo") == "$sources" ]] || return 1
   for folder in $MUTANT_BASELINE_FROM; do
-    if grep -q '^PASS' "$folder/$test.verilator.result" 2> /dev/null; then
-      cp "$folder/$test.verilator.result" "$baseline/$test.verilator.result"
-      echo "baseline from $folder/$test.verilator.result" > "$baseline/$test.verilator.log"
+    if grep -q '^PASS' "$folder/$run_id.result" 2> /dev/null; then
+      cp "$folder/$run_id.result" "$baseline/$run_id.result"
+      echo "baseline from $folder/$run_id.result" > "$baseline/$run_id.log"
       return 0
     fi
   done
@@ -123,17 +169,17 @@ reuse_baseline() {
 
 (
   flock 9
-  if [[ ! -f $baseline/$test.verilator.result ]] && ! reuse_baseline; then
-    rm -rf "$baseline/$test.tree"
-    cp -r "$tree" "$baseline/$test.tree"
-    cd "$baseline/$test.tree" || exit 1
+  if [[ ! -f $baseline/$run_id.result ]] && ! reuse_baseline; then
+    rm -rf "$baseline/$run_id.tree"
+    cp -r "$tree" "$baseline/$run_id.tree"
+    cd "$baseline/$run_id.tree" || exit 1
     TEST_LIST=dv/tests.list HARNESS_ROOT=$PWD/build/top \
-      bash dv/run_test.sh "$baseline" "$test.verilator" > /dev/null
-    rm -rf "$baseline/$test.tree"
+      bash dv/run_test.sh "$baseline" "$run_id" > /dev/null
+    rm -rf "$baseline/$run_id.tree"
   fi
-) 9> "$baseline/$test.lock"
-grep -q '^PASS' "$baseline/$test.verilator.result" 2> /dev/null ||
-  record error "$test (fails without the fault, see $baseline/$test.verilator.log)"
+) 9> "$baseline/$run_id.lock"
+grep -q '^PASS' "$baseline/$run_id.result" 2> /dev/null ||
+  record error "$run_id (fails without the fault, see $baseline/$run_id.log)"
 
 # the fault
 applied=$(python3 - "$tree/$file" "$line" "$old" "$new" <<'EOF'
@@ -168,19 +214,19 @@ cmp -s "$repo/$file" "$tree/$file" && record error "$test (fault left $file unch
 start=$SECONDS
 (
   cd "$tree" || exit 1
-  TEST_LIST=dv/tests.list HARNESS_ROOT=$tree/build/top \
+  TEST_LIST=dv/tests.list HARNESS_ROOT=$tree/build/top SIM_RUN=$sim_run \
     TEST_TIMEOUT=${MUTANT_TIMEOUT:-${TEST_TIMEOUT:-300}} \
-    bash dv/run_test.sh "$root/run" "$test.verilator"
+    bash dv/run_test.sh "$root/run" "$run_id"
 )
 elapsed="$((SECONDS - start)) s"
 
-run_result=$root/run/$test.verilator.result
-work=$root/run/$test.verilator
-log=$root/run/$test.verilator.log
-[[ -f $run_result ]] || record error "$test (no test record)"
+run_result=$root/run/$run_id.result
+work=$root/run/$run_id
+log=$root/run/$run_id.log
+[[ -f $run_result ]] || record error "$run_id (no test record)"
 verdict=$(cut -d' ' -f1 "$run_result")
 reason=$(cut -d' ' -f3- "$run_result" | sed -e 's/, see .*//' -e 's/^(//' -e 's/)$//')
-where="$test, $file:$applied, $elapsed"
+where="$run_id, $file:$applied, $elapsed"
 
 # a survivor with an equivalence proof of its own is proved against the design
 proof=$repo/dv/mutants/equivalent/$id.eqy
@@ -200,6 +246,14 @@ if [[ $verdict == PASS ]]; then
   record survived "($where)"
 elif grep -q 'timed out' "$run_result"; then
   record survived "($where, $reason, a time-out is no kill)"
+elif [[ $runner != verilator ]]; then
+  # the testbench ran and failed, or the simulator refused the copy
+  message=$(sed -n 2p "$work/outcome" 2> /dev/null)
+  case $(head -n 1 "$work/outcome" 2> /dev/null) in
+    ran) record killed "($where, $reason${message:+, $message})" ;;
+    no-build) record no-build "($where${message:+, $message})" ;;
+    *) record error "($where, $reason)" ;;
+  esac
 elif [[ -n $(find "$work/obj" "$tree"/build/top/*_verilator -maxdepth 1 -name 'V*' -type f \
   -perm -u+x 2> /dev/null) ]]; then
   record killed "($where, $reason)"
