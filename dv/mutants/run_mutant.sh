@@ -167,6 +167,35 @@ reuse_baseline() {
   return 1
 }
 
+# A generated input depends on its generator and seed alone, so it is made
+# once per test and sources, and the copy's test list names it in place of
+# the generator.
+read -r -a entry < <(awk -v n="$test" '$1 == n && !/^[[:space:]]*#/' "$tree/dv/tests.list")
+generator=
+seed=1
+for field in "${entry[@]:2}"; do
+  case $field in
+    gen=*) generator=${field#gen=} ;;
+    seed=*) seed=${field#seed=} ;;
+  esac
+done
+if [[ -n $generator ]]; then
+  vectors=$baseline/$test.vectors
+  (
+    flock 9
+    if [[ ! -f $vectors.done ]]; then
+      rm -rf "$vectors"
+      (cd "$tree" && "${PYTHON:-python3}" "$generator" "$vectors" "$seed") > "$vectors.log" 2>&1 &&
+        touch "$vectors.done"
+    fi
+  ) 9> "$vectors.lock"
+  [[ -f $vectors.done ]] || record error "$test (input generator failed, see $vectors.log)"
+  awk -v n="$test" -v generated="gen=$generator" -v named="+vectors=$vectors" '
+    $1 == n && !/^[[:space:]]*#/ { for (i = 3; i <= NF; i++) if ($i == generated) $i = named }
+    { print }
+  ' "$tree/dv/tests.list" > "$tree/dv/tests.list.new" && mv "$tree/dv/tests.list.new" "$tree/dv/tests.list"
+fi
+
 (
   flock 9
   if [[ ! -f $baseline/$run_id.result ]] && ! reuse_baseline; then
