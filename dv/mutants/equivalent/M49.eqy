@@ -18,3 +18,7 @@ gate-nomatch *phase_next*
 use sby
 depth 2
 engine smtbmc bitwuzla
+
+# one partition, so that the proof runs once rather than once a bit
+[partition *]
+merge *
