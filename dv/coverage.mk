@@ -22,9 +22,13 @@ coverage_harnesses = $(filter %.verilator.stamp,$(HARNESSES))
 # With COVERAGE=1 the Verilator runs and harness builds take the option, and
 # the simulator's builds and runs stay as they are. The mark is touched as
 # make starts, so data older than it, left by an earlier run, is refused.
+dry_run = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 ifeq ($(COVERAGE),1)
 coverage_mark := $(or $(OUT),build)/coverage/start
+ifeq ($(dry_run),)
 $(shell mkdir -p $(dir $(coverage_mark))data && touch $(coverage_mark))
+endif
 %.verilator.result: export VERILATOR_EXTRA = $(COVERAGE_FLAGS)
 %.verilator.result: export COVERAGE_DIR = $(coverage_dir)/data
 %.verilator.stamp: export VERILATOR_EXTRA = $(COVERAGE_FLAGS)
@@ -51,11 +55,14 @@ $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 # record DIR/coverage.result, which needs a hit on every cover point of SCOPE.
 # It shares the caller's job slots. Its harness builds go to DIR-top, as deep
 # as the others, because the compiler cache matches paths relative to the
-# build folder and then reuses the harness files they share.
+# build folder and then reuses the harness files they share. Under make -n it
+# prints the commands of its own make and writes nothing.
+coverage_make = $(MAKE) $(1)/coverage.result OUT=$(1) HARNESS_ROOT=$(abspath $(1))-top \
+  COVERAGE=1 COVER_SCOPE=$(3) ONLY='$(2)'
 define coverage_run
-	+@mkdir -p $(1); $(MAKE) $(1)/coverage.result OUT=$(1) HARNESS_ROOT=$(abspath $(1))-top \
-	  COVERAGE=1 COVER_SCOPE=$(3) ONLY='$(2)' > $(1).log 2>&1; \
-	[ -f $(1)/coverage.result ] || echo "FAIL coverage (no record, see $(1).log)" > $(1)/coverage.result
+	+@$(if $(dry_run),$(call coverage_make,$(1),$(2),$(3)),mkdir -p $(1); \
+	$(call coverage_make,$(1),$(2),$(3)) > $(1).log 2>&1; \
+	[ -f $(1)/coverage.result ] || echo "FAIL coverage (no record, see $(1).log)" > $(1)/coverage.result)
 endef
 
 # make ci measures the unit testbenches and the tests of COVERAGE_LIST, and
