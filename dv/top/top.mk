@@ -59,7 +59,11 @@ MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev
 CPP_SRCS := $(wildcard $(TOP_DIR)/*.cpp) $(MODEL_SRCS)
 CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h $(REPO)/sw/*.h)
 
-CXX_OPT ?= -O2
+# The parameter-range builds run a few short tests each, so they are compiled
+# at -O1, which saves more compile time than their runs lose.
+CXX_OPT_range_min := -O1
+CXX_OPT_range_max := -O1
+CXX_OPT ?= $(or $(CXX_OPT_$(BUILD)),-O2)
 CXX_FLAGS := $(if $(filter verilator,$(SIM)),,$(CXX_OPT)) -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) \
 	-I$(TOP_DIR) -I$(REPO)/dv/model -I$(REPO)/sw
 CXX_FLAGS += $(HBL_CFG_DEFINES)
