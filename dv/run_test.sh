@@ -102,6 +102,7 @@ seed=1
 limit=$timeout_default
 expect=
 generator=
+optimize=-O0
 params=()
 plusargs=()
 words=()
@@ -111,6 +112,7 @@ for field in "${fields[@]}"; do
     timeout=*) limit=${field#*=} ;;
     pass=*) expect=${field#*=} ;;
     gen=*) generator=${field#*=} ;;
+    opt=*) optimize=-O${field#*=} ;;
     +*) plusargs+=("$field") ;;
     [A-Z]*=*) params+=("-G$field") ;;
     *) words+=("$field") ;;
@@ -130,11 +132,12 @@ body() {
       fi
       if [[ $runner == verilator ]]; then
         # A testbench is built for one run, so its model is compiled as one
-        # file at -O1: the precompiled headers of a split build and -Os cost
-        # more compile time than they save in the run.
+        # file, unoptimized unless the list asks for more: most runs take a
+        # second or two, and optimizing costs far more compile time than the
+        # run saves.
         "$verilator" --binary --timing --assert --x-initial unique --x-assign unique \
           -j 1 -Mdir "$work/obj" -f "$dir/files.f" --top "$top" "${params[@]}" \
-          -MAKEFLAGS VM_PARALLEL_BUILDS=0 -MAKEFLAGS OPT_FAST=-O1 "${verilator_extra[@]}"
+          -MAKEFLAGS VM_PARALLEL_BUILDS=0 -MAKEFLAGS OPT_FAST="$optimize" "${verilator_extra[@]}"
         [[ -z $coverage_dir ]] || plusargs+=("+verilator+coverage+file+$coverage_dir/$id.dat")
         "$work/obj/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "${plusargs[@]}"
       else
