@@ -150,7 +150,8 @@ $(HARNESS_ROOT)/%.stamp: FORCE
 	@mkdir -p $(@D)
 	@if env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD=$(basename $*) \
 	  SIM=$(subst .,,$(suffix $*)) TOP_BUILD_ROOT=$(HARNESS_ROOT) BUILD_JOBS=$(HARNESS_JOBS) build \
-	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@
+	  > $(HARNESS_ROOT)/$*.log 2>&1; then echo ok; else echo failed; fi > $@; \
+	  times >> $(HARNESS_ROOT)/$*.log
 
 # mutants: each drawn row of the table applied to a copy and run against its test
 

@@ -192,6 +192,9 @@ timeout --kill-after=10 "$limit" bash "$0" "$out" "$id" --body > "$log" 2>&1
 status=$?
 elapsed="$((SECONDS - start)) s"
 
+# processor time of this script and of the run, user and system
+times >> "$log"
+
 if [[ $status -eq 124 || $status -eq 137 ]]; then
   record FAIL "timed out after $limit s"
 elif [[ $status -ne 0 ]]; then
