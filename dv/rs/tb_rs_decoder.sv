@@ -323,6 +323,7 @@ module tb_rs_decoder #(
             if (latency < 0) begin
               latency = cycle - current.enter_cycle;
               $display("latency W=%0d: %0d cycles", W, latency);
+              if (latency > 3 * P) fail($sformatf("latency %0d above three codeword periods (%0d)", latency, 3 * P));
             end else if (cycle - current.enter_cycle != latency) begin
               fail($sformatf("latency %0d instead of %0d", cycle - current.enter_cycle, latency));
             end
