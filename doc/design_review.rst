@@ -116,8 +116,8 @@ First review
        states that more decoys can delay lock but never cause a false one.
      - ``ds_decoys_xgpon_w32``, ``ds_decoys_xgpon_w64``,
        ``ds_decoys_xgspon_w32`` and ``ds_decoys_xgspon_w64`` (three decoys
-       per frame), and ``ds_decoys_dense`` and ``ds_decoys_dense_w32`` (200
-       frames with four to eight decoys each).
+       per frame), and ``ds_decoys_dense*`` at the four builds (200 frames
+       with four to eight decoys each).
 
 Second review
 -------------

@@ -45,7 +45,8 @@ Downstream cover points
      - ``ds_decoys_xgpon_w32``, ``ds_decoys_xgpon_w64``, ``ds_decoys_xgspon_w32``,
        ``ds_decoys_xgspon_w64``
    * - higher decoy density over 200 frames, no false lock
-     - ``ds_decoys_dense``, ``ds_decoys_dense_w32``
+     - ``ds_decoys_dense``, ``ds_decoys_dense_w32``,
+       ``ds_decoys_dense_xgpon_w64``, ``ds_decoys_dense_xgspon_w32``
    * - loss of frame after ``loss_count`` missing PSyncs, loss of signal from
        ``rx_sd`` and from a transition-free run, relock
      - ``ds_lof_los``, ``ds_lof_los_w32``
