@@ -523,7 +523,10 @@ data word of each codeword, in line order, with the parity words and the PSBd
 left out. ``m_axis_tdata`` holds the corrected, descrambled word. Beats are
 not back to back, because the parity words and the PSBd leave gaps, and there
 is no backpressure. The latency from the SerDes port to the delivery port is
-fixed for a build and a bit offset, and is the same for every codeword.
+fixed for a build and a bit offset, and is the same for every codeword. Of
+it, the RS decoder takes at most three codeword periods from a codeword's
+first word in to its first word out (186 line cycles at W = 32, 93 at
+W = 64).
 
 .. list-table:: ``hbl_ds_tuser_t`` (69 bits, listed from the most significant field)
    :header-rows: 1
