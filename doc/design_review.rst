@@ -392,6 +392,27 @@ written from the specification, by the proofs and by planted faults.
        table between a frame's PSync mark and its PSBd result.
      - None in the design. Two testbenches cover the cases.
      - ``us_counters``, ``us_frame_table``, ``make mutants`` (M72, M75).
+   * - VF-4
+     - low
+     - At W = 32, in sync, ``rx_sd`` falls in the third and last word of an
+       expected PSync at a bit offset other than 0. The frame synchronizer
+       looks for a loss one word ahead of its decision word, so it judges the
+       PSync missing and counts it (``PSYNC_MISSED`` and its event) before it
+       enters hunt. At W = 64 a PSync spans two words and is not counted.
+     - None in release 1.0, because the fix changes the frame synchronizer
+       after the final layout. Delivered data, truncation and relock are
+       correct, and the case is a known issue.
+     - ``ds_los_at_psync_w32`` (fails, listed in ``dv/tests_known.list``),
+       ``ds_los_at_psync``.
+   * - VF-5
+     - low
+     - In ``range_min``, whose PSync distance is at most 0, ``SYNC_CTRL``
+       read 0x00003100 after a reset, where the register map gave
+       0x00003120 at every build.
+     - The specification now resets ``psync_dist`` to the build maximum where
+       that is below 2, as a write is limited, and the register model
+       follows it.
+     - ``regs_random_range_min``, ``regs_profiles_range_min``.
 
 Review of the layout constraints
 --------------------------------
