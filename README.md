@@ -11,6 +11,10 @@ time-of-day unit keeps the local time, drives a 1PPS output and timestamps
 the PSBd of a programmed superframe. An APB4 register block configures and
 observes it all.
 
+This is release 1.0 of the block. The `ID` register reads the block
+identifier 0x4842 and the release number 1.0, and `BUILD` reads the
+configuration the block was built with.
+
 ```
             rx_sd                                                  m_axis_*
  rx_data  +---------+  +------------+  +-----------+  +-------------+  +------------+
@@ -76,7 +80,8 @@ observes it all.
   programmed superframe, or a missed status.
 - APB4 registers behind a handshake clock crossing, with sticky interrupts,
   PSLVERR while the line domain is in reset, and a time-out when the line
-  clock stops.
+  clock stops. Read-only `ID` (block identifier and release number) and
+  `BUILD` (configuration) registers.
 
 The ports and registers are specified in `doc/interface.rst`, and
 `sw/hbl_onu_phy_regs.h` gives the register map for C. The design review
@@ -110,10 +115,12 @@ makes the Verilator run of every unit testbench and of the tests named in
 `make coverage` measures the whole list. The same runs count the cover
 points of the test plan, listed with their scope in
 `dv/cover_points.list`, and the coverage record fails on a bin of its
-scope with no hit. In CI each planted fault of `make mutants` takes the
-passing record of its own test as the baseline. A test that fails for a
-known reason is named in `dv/tests_known.list`, reported as KNOWN and
-listed under known issues below; the list is empty now.
+scope with no hit. `make mutants` applies each planted fault to a copy and
+runs its unit testbench in the simulator, which tells sources it refuses
+from a failed run, and in CI each fault takes the simulator's passing record
+of its own test as the baseline. A test that fails for a known reason is
+named in `dv/tests_known.list`, reported as KNOWN and listed under known
+issues below.
 
 `make synth` synthesizes the four builds, and `make pnr` lays out the
 whole block of each build (`make pnr-gate` runs each routed netlist from
@@ -137,22 +144,27 @@ commits given under CI time.
 
 | Result | W = 32 | W = 64 | Measured by |
 |---|---|---|---|
-| RS decode latency, the same for every codeword (limit 3P) | 163 cycles (limit 186) | 85 cycles (limit 93) | `make test ONLY='rs_%'` |
+| RS decode latency, the same for every codeword and checked against the limit 3P | 163 cycles (limit 186) | 85 cycles (limit 93) | `make test ONLY='rs_%'` |
 | 20 frames with 16 symbol errors in every codeword, delivered bit-identical to the model | passed, both builds | passed, both builds | `make test ONLY='ds_throughput_%'` |
 | sync at the second PSync from every bit offset, internal and bit-slip mode, with a deserializer that meets the latency contract at a slip | passed, both builds | passed, both builds | `make test ONLY='ds_lock_offsets_%'` |
 | three decoys per frame, sync at the second true PSync | passed, both builds | passed, both builds | `make test ONLY='ds_decoys_x%'` |
-| 200 frames with four to eight decoys per frame, no false lock | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_decoys_dense%'` |
+| 200 frames with four to eight decoys per frame, no false lock | passed, both builds | passed, both builds | `make test ONLY='ds_decoys_dense%'` |
 | signal loss at every word of a codeword, TLAST and truncated on the last complete codeword | passed, both builds | passed, both builds | `make test ONLY='ds_truncation%'` |
 | 10,000 random grants per build, first preamble bit and both `tx_en` edges on the bit the model predicts | exact for every burst: XG-PON 8,333 of 8,333, XGS-PON 8,819 of 8,819 | exact for every burst: XG-PON 8,396 of 8,396, XGS-PON 8,818 of 8,818 | `make test ONLY='us_random_%'` |
 | PSBd timestamp equal to the model to the bit, internal and bit-slip mode | passed, both builds, six captures a run | passed, both builds, six captures a run | `make test ONLY='tod_capture_%'` |
 | burst timing and timestamp after more than 2W slips since the line reset | 96 of 96 bursts exact after 115 slips (XG-PON), 6 of 6 captures after up to 105 slips (XGS-PON) | 96 of 96 bursts exact after 232 slips (XGS-PON), 6 of 6 captures after up to 216 slips (XG-PON) | `make test ONLY='slip_%'` |
-| parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_%'` |
-| parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_%'` |
-| planted faults (the 74 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs) | 70 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 1 survivor waived with its reason (M69) | | `make mutants` |
+| bit errors at 1e-6 to 3e-4, bursts of random bits and losses of signal at random words, every beat, counter and flag equal to the model | passed, both builds | passed, both builds | `make test ONLY='ds_line_errors_%'` |
+| bit-slip lock, line reset in mid-traffic and a second bit-slip lock: sync at the second PSync, frames delivered, timestamps to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_lock_line_reset_% tod_slip_line_reset_%'` |
+| APB resets alone under downstream traffic, every beat equal to the model | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_apb_reset%'` |
+| grants on every frame across the SFC wraparound and a forward and a backward SFC jump, every burst exact | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='us_sfc_edges_%'` |
+| `ID` reads 0x4842 and release 1.0, `BUILD` the configuration, at the four builds tested | passed | passed | `make test ONLY='regs_id%'` |
+| parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures, random register accesses with the build's limits | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_% regs_%_range_min.%'` |
+| parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_% regs_%_range_max.%'` |
+| planted faults (the 74 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs), each run against its unit testbench in the simulator | 70 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 1 survivor waived with its reason (M69) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
-| grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 52 s | | `make formal` |
+| grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
 | RTL line and branch coverage, and the test plan's cover points, over the unit testbenches and the 35 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of line points (836 of 838), 100 % of branch points (778 of 778), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
-| the same over every Verilator run of `dv/tests.list` (227 runs, all passed) | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 408 of 408 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
+| the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue) | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
@@ -162,43 +174,44 @@ grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 85,565 | 17,176 | 15,025 | 6 | +68 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 114,086 | 18,997 | 19,041 | 7 | +1,333 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 83,030 | 17,057 | 14,757 | 6 | +32 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 111,157 | 18,872 | 18,663 | 7 | +1,127 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 85,703 | 17,176 | 15,038 | 6 | +109 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 114,236 | 18,997 | 19,045 | 7 | +1,349 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,155 | 17,057 | 14,767 | 6 | +181 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 111,296 | 18,872 | 18,672 | 7 | +1,051 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,667 | 3,423 | 1,730 | 3,493 |
-| frame synchronizer | 576 | 3,685 | 413 | 3,325 |
-| PSBd decoder | 827 | 4,106 | 831 | 4,103 |
-| descrambler | 2,024 | 5,289 | 2,034 | 5,337 |
-| RS decoder control | 1,871 | 5,120 | 1,702 | 5,022 |
-| RS syndromes | 1,974 | 4,960 | 2,014 | 5,023 |
-| RS key equation | 996 | 2,967 | 1,048 | 2,709 |
-| RS correction | 1,865 | 4,976 | 2,097 | 5,183 |
-| delivery | 1,960 | 4,874 | 1,843 | 4,907 |
-| statistics | 1,172 | 4,362 | 1,142 | 4,356 |
-| grant scheduler | 647 | 1,982 | 440 | 1,880 |
-| frame-time table | 1,186 | 4,363 | 1,307 | 4,529 |
-| grant responses | 1,552 | 4,752 | 1,471 | 4,796 |
-| burst builder | 1,197 | 3,901 | 1,347 | 4,542 |
-| payload buffer | 670 | 3,283 | 789 | 3,386 |
-| burst generator | 1,181 | 3,790 | 1,259 | 3,969 |
-| transmit output | 856 | 3,484 | 1,081 | 4,326 |
-| RS(248,232) encoder | 1,099 | 4,485 | 1,124 | 4,224 |
-| time of day | 709 | 3,815 | 701 | 3,795 |
-| profile registers | 2,139 | 5,031 | 2,050 | 5,403 |
-| registers, line side | 1,863 | 5,205 | 1,633 | 5,248 |
-| registers, APB side | 3,047 | 6,046 | 3,047 | 6,130 |
+| aligner | 1,564 | 3,546 | 1,745 | 3,500 |
+| frame synchronizer | 493 | 3,600 | 396 | 3,488 |
+| PSBd decoder | 884 | 4,052 | 830 | 4,065 |
+| descrambler | 2,251 | 5,334 | 2,025 | 5,191 |
+| RS decoder control | 1,777 | 5,053 | 1,847 | 4,918 |
+| RS syndromes | 1,750 | 4,963 | 2,016 | 4,709 |
+| RS key equation | 1,195 | 2,844 | 950 | 2,620 |
+| RS correction | 1,897 | 5,149 | 1,819 | 5,148 |
+| delivery | 1,946 | 4,815 | 1,950 | 4,788 |
+| statistics | 1,183 | 4,349 | 1,142 | 4,353 |
+| grant scheduler | 323 | 2,071 | 723 | 1,904 |
+| frame-time table | 1,116 | 4,330 | 1,296 | 4,497 |
+| grant responses | 1,566 | 4,818 | 1,587 | 4,796 |
+| burst builder | 1,164 | 4,098 | 1,344 | 4,550 |
+| payload buffer | 712 | 3,491 | 768 | 3,383 |
+| burst generator | 1,156 | 3,780 | 1,236 | 4,054 |
+| transmit output | 792 | 3,789 | 1,080 | 4,311 |
+| RS(248,232) encoder | 1,155 | 4,514 | 1,373 | 4,216 |
+| time of day | 714 | 3,869 | 701 | 3,866 |
+| profile registers | 2,158 | 5,291 | 2,177 | 5,348 |
+| registers, line side | 1,989 | 5,197 | 1,712 | 5,268 |
+| registers, APB side | 3,047 | 6,143 | 3,047 | 6,018 |
 
-At W = 32 the least slack with an ideal clock is in the frame synchronizer
-(its candidates into the state register) and the grant scheduler (into its
-LATE flag). The synthesis log reports that the same netlists built for speed
-rather than area would have about 1,450 ps more at W = 32.
+At W = 32 the least slack with an ideal clock is in the grant scheduler
+(from its check stage into the burst hand-over) and the frame synchronizer
+(its candidates into the state register). The synthesis log reports that the
+same netlists built for speed rather than area would have about 1,450 ps
+more at W = 32.
 
 The whole block of each build is laid out from one flow configuration
 (`syn/pnr/config.mk`, which takes the build) and the top's constraints
@@ -213,19 +226,19 @@ parasitics, and `syn/pnr/table.py` prints the table from the records of
 
 | Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| XG-PON W = 32 | PASS | 96,225 | 17,144 | 6 | 55,623 | 28.6 % | 854.3 / 0.0 | 49.4 / 0.0 | 1,613.9 / 0.0 | 16.0 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
-| XGS-PON W = 32 | PASS | 95,380 | 17,025 | 6 | 54,621 | 28.9 % | 820.2 / 0.0 | 51.2 / 0.0 | 1,589.9 / 0.0 | 15.9 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
-| XG-PON W = 64 | PASS | 128,068 | 18,965 | 7 | 76,188 | 26.5 % | 3,080.5 / 0.0 | 56.9 / 0.0 | 3,663.7 / 0.0 | 18.2 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
-| XGS-PON W = 64 | PASS | 126,171 | 18,840 | 7 | 74,690 | 26.6 % | 3,211.1 / 0.0 | 57.2 / 0.0 | 3,656.2 / 0.0 | 15.9 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
+| XG-PON W = 32 | PASS | 98,068 | 17,144 | 6 | 55,712 | 28.8 % | 833.5 / 0.0 | 52.4 / 0.0 | 1,600.7 / 0.0 | 16.2 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
+| XGS-PON W = 32 | PASS | 95,711 | 17,025 | 6 | 54,697 | 28.9 % | 785.1 / 0.0 | 48.8 / 0.0 | 1,565.6 / 0.0 | 16.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
+| XG-PON W = 64 | PASS | 127,778 | 18,965 | 7 | 76,188 | 26.4 % | 3,104.2 / 0.0 | 54.5 / 0.0 | 3,687.8 / 0.0 | 17.0 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
+| XGS-PON W = 64 | PASS | 125,642 | 18,840 | 7 | 74,704 | 26.5 % | 3,193.1 / 0.0 | 45.7 / 0.0 | 3,673.4 / 0.0 | 13.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
 
 In every build each routed netlist is proved equal to its RTL, and `make
 pnr-gate` starts it from unknown state with every control output known
 after reset and passes the harness test `irq`. The flow pads hold to a
-margin of 20 ps on the global route, which leaves at least 15 ps of hold
+margin of 20 ps on the global route, which leaves at least 13 ps of hold
 slack at the fast corner after extraction, on top of the constraints' 20 ps
 hold uncertainty. Recovery and removal of every register on the
 synchronized line and APB resets are timed at both corners after placement
-(worst removal slack 21.7 ps at BC). The two stages of each reset
+(worst removal slack 21.3 ps at BC). The two stages of each reset
 synchronizer, which take the raw `rst_line_n` and `presetn`, stay untimed,
 because those resets are asserted asynchronously and released through the
 stages themselves. Each clock crossing (the held request bus of the register
@@ -244,34 +257,54 @@ and `make coverage` can also be run on their own.
 ### CI time
 
 `.ci/run` on a clean clone with an empty HOME and no compiler cache carried
-over, at commit 7083c0d, ended with 367 passed and 0 failed in 30.0 minutes
-on eight cores. The later commit f7a7ab2 adds the two outcome-ring tasks of
-the grant-scheduler proofs to `make formal` (about 50 s of one core each).
-A two-job run (`JOBS=2`, pinned to two cores while the other six ran the
-layout and coverage runs) of commit f7a7ab2 ended with 369 passed and 0
-failed in 130 minutes (7,817 s), which misses the aim of well under 75
-minutes (see known issues). The commits after f7a7ab2 change documents and
-the register constants of three tests, whose runs were repeated.
+over, at commit db26909, ended with 398 passed, 0 failed and 1 known failure
+in 26.0 minutes (1,562 s) on eight cores. A two-job run (`JOBS=2`, pinned to
+two cores while the other six ran `make coverage`) of commit c62328d, which
+differs from db26909 in documents only, ended with the same counts in 98.2
+minutes (5,892 s). In the two-job run the longest grant-scheduler proof
+task took 63 s and the longest synchronizer task 84 s, against the 300 s
+limit of a task. The later commits change documents only.
+
+The checks take about 12,300 CPU-seconds, read from the processor times
+that every test and harness log ends with in the eight-core run: 3,200 in
+plain Verilator runs (187), 2,800 in the Verilator runs of the coverage set
+with coverage (65) and 680 in its two harness builds, 2,050 in the simulator
+(105 runs), 1,950 in the other ten harness builds, about 650 in the proofs,
+about 400 in the 74 planted faults and about 400 in lint and elaboration.
+The planted faults took about 2,550 before they moved to the simulator.
 
 ## Known issues
 
-- A two-job CI run takes 130 minutes, against an aim of well under 75 and
-  above the 120 minutes that CI allows a run. The checks take about 14,000
-  CPU-seconds: about 5,600 in Verilator tests and unit testbenches, 2,000 in
-  the simulator, 2,550 in the 74 planted faults, 2,800 in 14 harness builds
-  and 900 in the proofs. Eight cores take 30 minutes.
-
+- A two-job CI run takes 98 minutes, against the aim of well under 75, and
+  eight cores take 26 (see CI time). Running the planted faults in the
+  simulator and building the unit testbenches and range harnesses more
+  cheaply took about 2,600 CPU-seconds off a run that took 130 minutes
+  before, but the checks still take about 12,300. The next cut that keeps every check is
+  in the coverage set: its Verilator runs with coverage take five to nine
+  times the CPU of plain runs (2,800 CPU-seconds in 65 runs), while the
+  harness's cover-point bins are counted in plain runs as well, so only the
+  runs that the line and branch figures need would keep the coverage build.
+  Why the coverage build is that slow has not been measured.
+- At W = 32 a loss of signal that starts in the last of the three words of
+  an expected PSync in sync, at a bit offset other than 0, is counted as a
+  missing PSync (the `PSYNC_MISSED` counter and interrupt event), where the
+  specification enters hunt at the first lost word and counts none. The
+  frame synchronizer looks for the loss one word ahead of its decision
+  word, which covers a PSync at W = 64 but not the third word of one at
+  W = 32. The delivered frames, the truncation and the relock are correct.
+  `ds_los_at_psync_w32` fails on it and is listed in `dv/tests_known.list`.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
-  `make coverage`, which is not part of CI. Under coverage, on a loaded
-  machine, the 200-frame decoy tests took 811 s and 765 s of their 900 s
-  limit in that run.
+  `make coverage`, which is not part of CI. Under coverage, on six cores
+  beside a two-job CI run, the four 200-frame decoy tests took 653 s to
+  764 s of their 900 s limit, and the 10,000-grant tests up to 1,043 s of
+  their 1,800 s, in a run of 4,342 s.
 - The grant scheduler is proved in the four-grant build and in the same
-  build with one delay frame. The shipped builds hold 160 to 320 grants in
-  register-file macros, which are beyond a proof within the 300 s limit of
-  a task, and are checked by the same properties as assertions in
-  simulation.
+  build with one delay frame. The shipped builds hold 160 grants (32 grants
+  for each of five frames) in register-file macros, which are beyond a
+  proof within the 300 s limit of a task, and are checked by the same
+  properties as assertions in simulation.
 - The grant-scheduler proofs are fast only while the task that proves the
   check stage's times per table entry takes no assumption, because the
   solver then takes the 26-bit time sums apart quickly. A change that adds
@@ -287,13 +320,13 @@ the register constants of three tests, whose runs were repeated.
   the burst handshake. It meets timing in the layout of every build.
 - The simulator runs the tests in four states from unknown values; the
   random initial state comes from the Verilator runs only.
-- The deserializer contract of `doc/interface.rst` returns the word
-  boundary to that of no slip at a line reset. The upstream testbench's
-  deserializer does so, but the downstream and time-of-day ones keep their
-  slip phase across a line reset, and no test slips across one with them.
-- The register tests run on the shipped builds only, and the register model
-  of the harness holds their limits (32 grants, 4 delay frames, 4
-  profiles), not those of the parameter-range configurations.
+- The downstream SerDes model of the reference model has no reset of its
+  own, so `ds_lock_line_reset_*` applies the slips still missing at a line
+  reset to return it to the word boundary of no slip, as the deserializer
+  contract of `doc/interface.rst` requires. Only that test and
+  `tod_slip_line_reset_*` slip across a line reset.
+- The upstream testbench drives a downstream line of its own without bit
+  errors, so burst timing is not run with errors on the downstream line.
 - The harness samples `tx_en` at line clock edges, so with the line clock
   stopped `us_clock_stop` checks the force through `CDC_STATUS.line_stopped`
   and `tx_en` at every edge after the restart, not the port itself during
@@ -304,6 +337,9 @@ the register constants of three tests, whose runs were repeated.
   M69 survives and is waived: the count of data words left in a codeword is
   read only while the burst has FEC and is loaded with the FEC flag, so the
   fault cannot be seen, but its equivalence proof did not finish in time.
+  The equivalence of M32 is proved one partition at a time by the SAT
+  solver of Yosys, which takes undefined values as free instead of
+  propagating them as the proofs of M49 and M54 do.
 - When the line domain enters reset, the APB side ends an access at once
   from an asynchronously asserted flag that drives `pready` and `pslverr`,
   and the APB-side clock-stop force gates `tx_en` with no line clock edge.
