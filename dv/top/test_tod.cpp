@@ -622,6 +622,24 @@ class TodBench {
     else line.insert_bits(unsigned(shift));
   }
 
+  // A line reset of 1 to 60 cycles, with the testbench's line, model, sync
+  // tracker and staged values back at their reset state; returns the pclk
+  // cycle of the release.
+  uint64_t line_reset() {
+    h.set_line_reset(true);
+    line.line_reset();
+    model.line_reset();
+    sync.line_reset();
+    h.run_line_cycles(1 + h.random_below(60));
+    h.set_line_reset(false);
+    const uint64_t release = h.pclk_cycle();
+    model.line_release(h.line_cycle(), kReleaseLatency);
+    sync.line_release();
+    staged = Staged();
+    staged.incr = nominal_increment(h.width());
+    return release;
+  }
+
   Harness& h;
   TodModel model;
   TodLine line;
@@ -1212,17 +1230,7 @@ HBL_TEST(tod_resets) {
     bench.stage_capture(line.sfc_of(frame));
     bench.command(kArm, where + " arm");
 
-    h.set_line_reset(true);
-    line.line_reset();
-    bench.model.line_reset();
-    bench.sync.line_reset();
-    h.run_line_cycles(1 + h.random_below(60));
-    h.set_line_reset(false);
-    const uint64_t release = h.pclk_cycle();
-    bench.model.line_release(h.line_cycle(), kReleaseLatency);
-    bench.sync.line_release();
-    bench.staged = Staged();
-    bench.staged.incr = nominal_increment(h.width());
+    const uint64_t release = bench.line_reset();
 
     // either PSLVERR and no effect, or a normal access
     if (round == 0) {
@@ -1315,17 +1323,7 @@ HBL_TEST(tod_slip_line_reset) {
     const uint64_t slips_before = line.slips() - slips_at_reset;
     slips_at_reset = line.slips();
 
-    h.set_line_reset(true);
-    line.line_reset();
-    bench.model.line_reset();
-    bench.sync.line_reset();
-    h.run_line_cycles(1 + h.random_below(60));
-    h.set_line_reset(false);
-    const uint64_t release = h.pclk_cycle();
-    bench.model.line_release(h.line_cycle(), kReleaseLatency);
-    bench.sync.line_release();
-    bench.staged = Staged();
-    bench.staged.incr = nominal_increment(h.width());
+    const uint64_t release = bench.line_reset();
 
     // the configuration is back at its reset values
     if (h.pclk_cycle() < release + 9) h.run_pclk_cycles(release + 9 - h.pclk_cycle());
