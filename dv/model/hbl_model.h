@@ -35,6 +35,12 @@ uint8_t gf_mul(uint8_t a, uint8_t b);
 uint8_t gf_div(uint8_t a, uint8_t b);
 uint8_t gf_pow_alpha(int exponent);
 
+// Feedback rows of an RS encoder that keeps its parity in 64-bit words and
+// steps a symbol at a time: for every symbol value, its products with the
+// generator coefficients 1 to parity, eight to a word with the first in the
+// top byte, at rows[value * parity / 8 + word].
+void rs_feedback_rows(const uint8_t* coef, unsigned parity, uint64_t* rows);
+
 // RS(248,216), first byte is the coefficient of x^247
 
 struct RsResult {

@@ -65,14 +65,7 @@ struct RsTables {
   uint64_t feedback[256][kRsParity / 8];
   uint8_t root[kRsParity][256];
   RsTables() {
-    const uint8_t* gen = generator().coef;
-    for (unsigned value = 0; value < 256; ++value) {
-      for (unsigned word = 0; word < kRsParity / 8; ++word) {
-        uint64_t packed = 0;
-        for (unsigned j = 8 * word; j < 8 * word + 8; ++j) packed = (packed << 8) | gf_mul(uint8_t(value), gen[j + 1]);
-        feedback[value][word] = packed;
-      }
-    }
+    rs_feedback_rows(generator().coef, kRsParity, &feedback[0][0]);
     for (unsigned i = 0; i < kRsParity; ++i) {
       for (unsigned value = 0; value < 256; ++value) root[i][value] = gf_mul(uint8_t(value), gf_pow_alpha(int(i)));
     }
@@ -150,6 +143,16 @@ uint8_t gf_pow_alpha(int exponent) {
   exponent %= 255;
   if (exponent < 0) exponent += 255;
   return gf().exp[exponent];
+}
+
+void rs_feedback_rows(const uint8_t* coef, unsigned parity, uint64_t* rows) {
+  for (unsigned value = 0; value < 256; ++value) {
+    for (unsigned word = 0; word < parity / 8; ++word) {
+      uint64_t packed = 0;
+      for (unsigned j = 8 * word; j < 8 * word + 8; ++j) packed = (packed << 8) | gf_mul(uint8_t(value), coef[j + 1]);
+      rows[value * (parity / 8) + word] = packed;
+    }
+  }
 }
 
 // Reed-Solomon

@@ -58,16 +58,7 @@ const UsGenerator& us_generator() {
 // word with the first in the top byte, so the encoder steps a word at a time.
 struct UsFeedback {
   uint64_t row[256][kUsRsParity / 8];
-  UsFeedback() {
-    const uint8_t* coef = us_generator().coef;
-    for (unsigned value = 0; value < 256; ++value) {
-      for (unsigned word = 0; word < kUsRsParity / 8; ++word) {
-        uint64_t packed = 0;
-        for (unsigned j = 8 * word; j < 8 * word + 8; ++j) packed = (packed << 8) | gf_mul(uint8_t(value), coef[j + 1]);
-        row[value][word] = packed;
-      }
-    }
-  }
+  UsFeedback() { rs_feedback_rows(us_generator().coef, kUsRsParity, &row[0][0]); }
 };
 
 const UsFeedback& us_feedback() {
