@@ -142,9 +142,7 @@ void RegsModel::reset_line() {
     if (info.access == Access::kReadWrite && !is_profile_register(info.offset))
       stored_[info.offset] = info.reset;
   // the reset distance is limited to the build's maximum, as a write is
-  if (HBL_FIELD_GET(stored_[kSyncCtrl], HBL_SYNC_CTRL_PSYNC_DIST) > kMaxPsyncDist)
-    stored_[kSyncCtrl] = (stored_[kSyncCtrl] & ~HBL_SYNC_CTRL_PSYNC_DIST_MASK) |
-                         HBL_FIELD_SET(HBL_SYNC_CTRL_PSYNC_DIST, kMaxPsyncDist);
+  stored_[kSyncCtrl] = write_value(kSyncCtrl, stored_[kSyncCtrl]);
   const uint64_t incr = tod_incr_reset(width_);
   stored_[kTodIncrLo] = static_cast<uint32_t>(incr);
   stored_[kTodIncrHi] = static_cast<uint32_t>(incr >> 32);
