@@ -263,7 +263,11 @@ two cores while the other six ran `make coverage`) of commit c62328d, which
 differs from db26909 in documents only, ended with the same counts in 98.2
 minutes (5,892 s). In the two-job run the longest grant-scheduler proof
 task took 63 s and the longest synchronizer task 84 s, against the 300 s
-limit of a task. The later commits change documents only.
+limit of a task. The later commits change documents, and three of them
+share repeated testbench and model code without changing a check or a
+stimulus. The 16 runs that use that code (the model checks, the register,
+time-of-day reset and some downstream and upstream tests) were rerun after
+them and pass.
 
 The checks take about 12,300 CPU-seconds, read from the processor times
 that every test and harness log ends with in the eight-core run: 3,200 in
