@@ -18,6 +18,11 @@ package hbl_pkg;
     int unsigned   max_eqd_frames;
     int unsigned   profiles;
     int unsigned   max_psync_dist;
+    int unsigned   alloc_ids;
+    int unsigned   xgem_ports;
+    int unsigned   max_allocs;
+    int unsigned   ploam_rx_depth;
+    int unsigned   ploam_tx_depth;
   } hbl_cfg_t;
 
   localparam hbl_cfg_t HBL_CFG_XGPON_W32 = '{
@@ -26,7 +31,12 @@ package hbl_pkg;
       max_grants: 32,
       max_eqd_frames: 4,
       profiles: 4,
-      max_psync_dist: 4
+      max_psync_dist: 4,
+      alloc_ids: 16,
+      xgem_ports: 64,
+      max_allocs: 64,
+      ploam_rx_depth: 8,
+      ploam_tx_depth: 4
   };
 
   localparam hbl_cfg_t HBL_CFG_XGPON_W64 = '{
@@ -35,7 +45,12 @@ package hbl_pkg;
       max_grants: 32,
       max_eqd_frames: 4,
       profiles: 4,
-      max_psync_dist: 4
+      max_psync_dist: 4,
+      alloc_ids: 16,
+      xgem_ports: 64,
+      max_allocs: 64,
+      ploam_rx_depth: 8,
+      ploam_tx_depth: 4
   };
 
   localparam hbl_cfg_t HBL_CFG_XGSPON_W32 = '{
@@ -44,7 +59,12 @@ package hbl_pkg;
       max_grants: 32,
       max_eqd_frames: 4,
       profiles: 4,
-      max_psync_dist: 4
+      max_psync_dist: 4,
+      alloc_ids: 16,
+      xgem_ports: 64,
+      max_allocs: 64,
+      ploam_rx_depth: 8,
+      ploam_tx_depth: 4
   };
 
   localparam hbl_cfg_t HBL_CFG_XGSPON_W64 = '{
@@ -53,7 +73,12 @@ package hbl_pkg;
       max_grants: 32,
       max_eqd_frames: 4,
       profiles: 4,
-      max_psync_dist: 4
+      max_psync_dist: 4,
+      alloc_ids: 16,
+      xgem_ports: 64,
+      max_allocs: 64,
+      ploam_rx_depth: 8,
+      ploam_tx_depth: 4
   };
 
   // parameter-range configurations, linted and elaborated beside the shipped builds
@@ -64,7 +89,12 @@ package hbl_pkg;
       max_grants: 4,
       max_eqd_frames: 0,
       profiles: 2,
-      max_psync_dist: 0
+      max_psync_dist: 0,
+      alloc_ids: 2,
+      xgem_ports: 4,
+      max_allocs: 4,
+      ploam_rx_depth: 2,
+      ploam_tx_depth: 1
   };
 
   localparam hbl_cfg_t HBL_CFG_RANGE_MAX = '{
@@ -73,7 +103,12 @@ package hbl_pkg;
       max_grants: 64,
       max_eqd_frames: 4,
       profiles: 8,
-      max_psync_dist: 4
+      max_psync_dist: 4,
+      alloc_ids: 32,
+      xgem_ports: 128,
+      max_allocs: 128,
+      ploam_rx_depth: 16,
+      ploam_tx_depth: 8
   };
 
   // build index, as taken by the build wrappers

@@ -9,7 +9,12 @@ module fv_grant_sched #(
         max_grants: BuildCfg.max_grants,
         max_eqd_frames: EQD_FRAMES,
         profiles: BuildCfg.profiles,
-        max_psync_dist: BuildCfg.max_psync_dist
+        max_psync_dist: BuildCfg.max_psync_dist,
+        alloc_ids: BuildCfg.alloc_ids,
+        xgem_ports: BuildCfg.xgem_ports,
+        max_allocs: BuildCfg.max_allocs,
+        ploam_rx_depth: BuildCfg.ploam_rx_depth,
+        ploam_tx_depth: BuildCfg.ploam_tx_depth
     },
     localparam int unsigned TIME_BITS = hbl_pkg::US_TIME_BITS,
     localparam int unsigned TAG_BITS = hbl_pkg::GRANT_TAG_BITS
