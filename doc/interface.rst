@@ -1058,7 +1058,7 @@ Register map
 ~~~~~~~~~~~~
 
 ``ID`` holds a fixed block identifier and the release number of the block
-(1.0), and ``BUILD`` holds the configuration the block was built with.
+(1.0.1), and ``BUILD`` holds the configuration the block was built with.
 Software reads both before it programs anything else, because the release
 number changes whenever the register map or the behaviour at the ports does.
 
@@ -1074,7 +1074,7 @@ number changes whenever the register map or the behaviour at the ports does.
      - ``ID``
      - RO
      - APB
-     - 0x48420100
+     - 0x48420101
    * - 0x004
      - ``BUILD``
      - RO
@@ -1311,7 +1311,11 @@ Unused bits read 0 and are ignored on write.
      - Field
      - Meaning
    * - ``ID``
-     - 7:0
+     - 3:0
+     - ``patch``
+     - release patch number, 1
+   * - ``ID``
+     - 7:4
      - ``minor``
      - release minor number, 0
    * - ``ID``

@@ -96,8 +96,9 @@ package hbl_regs_pkg;
 
   localparam logic [15:0] ID_BLOCK = 16'h4842;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
-  localparam data_t ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [3:0] ID_PATCH = 4'd1;
+  localparam data_t ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR, ID_PATCH};
   localparam data_t SYNC_CTRL_RESET = 32'h0000_3120;
   localparam data_t LOS_CTRL_RESET = 32'h0000_0040;
   localparam data_t BER_INTERVAL_RESET = 32'h0000_1F40;
@@ -242,6 +243,8 @@ package hbl_regs_pkg;
     return fixed || is_profile_register(cfg, word);
   endfunction
 
+  // the framing sublayer's fields of the configuration are not part of BUILD
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic data_t build_value(hbl_pkg::hbl_cfg_t cfg);
     data_t value;
     value = '0;
@@ -253,6 +256,7 @@ package hbl_regs_pkg;
     value[BUILD_MAX_GRANTS_LSB+:8] = 8'(cfg.max_grants);
     return value;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_on UNUSEDPARAM */
 

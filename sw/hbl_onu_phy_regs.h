@@ -87,7 +87,7 @@
 
 /* reset values; SYNC_CTRL.psync_dist resets to the build maximum where that is below 2 */
 
-#define HBL_ID_VALUE                  0x48420100u
+#define HBL_ID_VALUE                  0x48420101u
 #define HBL_SYNC_CTRL_RESET           0x00003120u
 #define HBL_LOS_CTRL_RESET            0x00000040u
 #define HBL_BER_INTERVAL_RESET        0x00001F40u
@@ -105,8 +105,10 @@
 
 /* ID */
 
-#define HBL_ID_MINOR_SHIFT            0u
-#define HBL_ID_MINOR_MASK             0x000000FFu
+#define HBL_ID_PATCH_SHIFT            0u
+#define HBL_ID_PATCH_MASK             0x0000000Fu
+#define HBL_ID_MINOR_SHIFT            4u
+#define HBL_ID_MINOR_MASK             0x000000F0u
 #define HBL_ID_MAJOR_SHIFT            8u
 #define HBL_ID_MAJOR_MASK             0x0000FF00u
 #define HBL_ID_BLOCK_SHIFT            16u
@@ -114,6 +116,7 @@
 #define HBL_ID_BLOCK_HAMBLE           0x4842u
 #define HBL_ID_MAJOR_RELEASE          1u
 #define HBL_ID_MINOR_RELEASE          0u
+#define HBL_ID_PATCH_RELEASE          1u
 
 /* BUILD */
 
