@@ -1,0 +1,160 @@
+package hbl_xgtc_pkg;
+
+  // constants and records serve every build and both directions
+  /* verilator lint_off UNUSEDPARAM */
+
+  // downstream XGTC frame
+
+  localparam int unsigned XGTC_WORDS = hbl_pkg::XGTC_FRAME_BYTES / 4;
+  localparam int unsigned XGTC_WORD_BITS = 16;
+  localparam int unsigned HLEND_BYTES = 4;
+  localparam int unsigned ALLOC_BYTES = 8;
+  localparam int unsigned PLOAM_BYTES = 48;
+  localparam int unsigned PLOAM_UNITS = PLOAM_BYTES / 8;
+  localparam int unsigned XGEM_HDR_BYTES = 8;
+
+  localparam int unsigned BWMAP_LEN_BITS = 11;
+  localparam int unsigned PLOAM_COUNT_BITS = 8;
+  localparam int unsigned ALLOC_ID_BITS = 14;
+  localparam int unsigned START_TIME_BITS = 16;
+  localparam int unsigned GRANT_SIZE_BITS = 16;
+  localparam int unsigned BURST_PROFILE_BITS = 2;
+  localparam int unsigned PLI_BITS = 14;
+  localparam int unsigned KEY_INDEX_BITS = 2;
+  localparam int unsigned PORT_ID_BITS = 16;
+  localparam int unsigned OPTIONS_BITS = 18;
+  localparam int unsigned ONU_ID_BITS = 10;
+  localparam int unsigned IND_BITS = 9;
+  localparam int unsigned BUFOCC_BITS = 24;
+  localparam int unsigned BIP_BITS = 32;
+
+  localparam logic [ONU_ID_BITS-1:0] ONU_ID_BROADCAST = 10'h3FF;
+  localparam logic [START_TIME_BITS-1:0] START_TIME_CHAIN = 16'hFFFF;
+  localparam logic [PORT_ID_BITS-1:0] PORT_ID_IDLE = 16'hFFFF;
+
+  // table sizes at their largest over the configurations
+  localparam int unsigned TCONT_BITS = 5;
+  localparam int unsigned PORT_INDEX_BITS = 7;
+
+  // fields as sent, most significant first
+
+  typedef struct packed {
+    logic [BWMAP_LEN_BITS-1:0]   bwmap_len;
+    logic [PLOAM_COUNT_BITS-1:0] ploam_count;
+    logic [hbl_pkg::HEC_BITS-1:0] hec;
+  } hbl_hlend_t;
+
+  typedef struct packed {
+    logic [ALLOC_ID_BITS-1:0]      alloc_id;
+    logic                          dbru;
+    logic                          ploamu;
+    logic [START_TIME_BITS-1:0]    start_time;
+    logic [GRANT_SIZE_BITS-1:0]    grant_size;
+    logic                          fwi;
+    logic [BURST_PROFILE_BITS-1:0] burst_profile;
+    logic [hbl_pkg::HEC_BITS-1:0]  hec;
+  } hbl_alloc_struct_t;
+
+  typedef struct packed {
+    logic [PLI_BITS-1:0]          pli;
+    logic [KEY_INDEX_BITS-1:0]    key_index;
+    logic [PORT_ID_BITS-1:0]      port_id;
+    logic [OPTIONS_BITS-1:0]      options;
+    logic                         lf;
+    logic [hbl_pkg::HEC_BITS-1:0] hec;
+  } hbl_xgem_hdr_t;
+
+  typedef struct packed {
+    logic [ONU_ID_BITS-1:0]       onu_id;
+    logic [IND_BITS-1:0]          ind;
+    logic [hbl_pkg::HEC_BITS-1:0] hec;
+  } hbl_us_hdr_t;
+
+  // frame parser outputs
+
+  typedef struct packed {
+    logic                         valid;
+    logic [hbl_pkg::SFC_BITS-1:0] sfc;
+    logic [BWMAP_LEN_BITS-1:0]    bwmap_len;
+    logic [PLOAM_COUNT_BITS-1:0]  ploam_count;
+  } hbl_xgtc_frame_t;
+
+  typedef enum logic {
+    HBL_UNIT_ALLOC = 1'b0,
+    HBL_UNIT_PLOAM = 1'b1
+  } hbl_unit_kind_e;
+
+  // one 8-byte unit of the header after HLend: an allocation structure or
+  // a sixth of a PLOAM message
+  typedef struct packed {
+    logic           valid;
+    hbl_unit_kind_e kind;
+    logic           first;
+    logic           last;
+    logic           errored;
+    logic [63:0]    data;
+  } hbl_xgtc_unit_t;
+
+  // sideband of a payload beat; data, 4-byte lane keep and lane errored
+  // marks travel beside it at W bits
+  typedef struct packed {
+    logic                      valid;
+    logic                      first;
+    logic                      last;
+    logic                      truncated;
+    logic [XGTC_WORD_BITS-1:0] start_word;
+  } hbl_xgtc_pay_side_t;
+
+  // XGEM stream TUSER
+
+  typedef struct packed {
+    logic [PORT_ID_BITS-1:0]      port_id;
+    logic [KEY_INDEX_BITS-1:0]    key_index;
+    logic [OPTIONS_BITS-1:0]      options;
+    logic                         lf;
+    logic                         omci;
+    logic                         errored;
+    logic [hbl_pkg::SFC_BITS-1:0] sfc;
+    logic [XGTC_WORD_BITS-1:0]    hdr_word;
+  } hbl_xgem_tuser_t;
+
+  // upstream: an accepted grant's allocations, in BWmap order
+
+  typedef struct packed {
+    logic [TCONT_BITS-1:0]      tcont;
+    logic                       dbru;
+    logic                       ploamu;
+    logic [GRANT_SIZE_BITS-1:0] grant_size;
+    logic                       last;
+  } hbl_xgtc_alloc_t;
+
+  // SDU source request, occupancy answer and fragment descriptor
+
+  localparam int unsigned BUDGET_BITS = GRANT_SIZE_BITS + 2;
+
+  typedef struct packed {
+    logic [TCONT_BITS-1:0]  tcont;
+    logic [BUDGET_BITS-1:0] budget;
+  } hbl_sdu_req_t;
+
+  typedef struct packed {
+    logic [BUFOCC_BITS-1:0] occupancy;
+  } hbl_sdu_occ_t;
+
+  typedef struct packed {
+    logic [PORT_ID_BITS-1:0] port_id;
+    logic [PLI_BITS-1:0]     length;
+    logic                    sdu_end;
+  } hbl_sdu_frag_t;
+
+  // an answer is one occupancy beat, then each fragment from a beat of its own
+  typedef struct packed {
+    logic          occupancy;
+    logic          frag_start;
+    hbl_sdu_occ_t  occ;
+    hbl_sdu_frag_t frag;
+  } hbl_sdu_tuser_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
