@@ -118,6 +118,63 @@ package hbl_xgtc_pkg;
     logic [XGTC_WORD_BITS-1:0]    hdr_word;
   } hbl_xgem_tuser_t;
 
+  // lookup tables, written over APB
+
+  typedef struct packed {
+    logic                     valid;
+    logic [ALLOC_ID_BITS-1:0] alloc_id;
+    logic                     random_delay;
+  } hbl_alloc_entry_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PORT_ID_BITS-1:0] port_id;
+    logic                    omci;
+  } hbl_port_entry_t;
+
+  // a received PLOAM message at the head of the receive FIFO
+  typedef struct packed {
+    logic                         errored;
+    logic [hbl_pkg::SFC_BITS-1:0] sfc;
+    logic [PLOAM_BYTES*8-1:0]     message;
+  } hbl_ploam_msg_t;
+
+  // one-cycle events, counted in the register file
+
+  typedef struct packed {
+    logic frame_ok;
+    logic hlend_corrected;
+    logic hlend_fail;
+    logic header_too_long;
+  } hbl_parse_event_t;
+
+  typedef struct packed {
+    logic alloc_corrected;
+    logic alloc_fail;
+    logic alloc_matched;
+    logic chain_orphan;
+    logic fwi;
+    logic burst_dropped;
+    logic allocs_dropped;
+  } hbl_bwmap_event_t;
+
+  typedef struct packed {
+    logic received;
+    logic errored;
+    logic dropped_full;
+  } hbl_ploam_rx_event_t;
+
+  typedef struct packed {
+    logic frame_delivered;
+    logic frame_errored;
+    logic frame_idle;
+    logic frame_other_port;
+    logic hdr_corrected;
+    logic loss_hec;
+    logic loss_errored;
+    logic loss_pli;
+  } hbl_xgem_rx_event_t;
+
   // upstream: an accepted grant's allocations, in BWmap order
 
   typedef struct packed {
