@@ -145,7 +145,6 @@ package hbl_xgtc_pkg;
     logic frame_ok;
     logic hlend_corrected;
     logic hlend_fail;
-    logic header_too_long;
   } hbl_parse_event_t;
 
   typedef struct packed {
