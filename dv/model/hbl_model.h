@@ -172,6 +172,8 @@ class Serdes {
   void set_slip_latency(unsigned cycles) { slip_latency_ = cycles; }
   void slip_pulse(uint64_t cycle);
   uint64_t slips() const { return slips_; }
+  // returns to the word boundary of no slip and drops the slips not yet applied
+  void line_reset();
 
   RxWord next(uint64_t cycle);
   bool exhausted() const;
@@ -203,6 +205,7 @@ class Serdes {
   unsigned slip_latency_ = 4;
   std::deque<uint64_t> pending_slips_;
   uint64_t slips_ = 0;
+  unsigned phase_ = 0;  // slips since the line reset, modulo W
   bool flat_last_ = false;
 };
 

@@ -231,6 +231,68 @@ void check_loopback(int width, unsigned offset, std::mt19937_64& rng) {
   check(predictor.event_mask() == expected, tag + "events");
 }
 
+// SerDes line reset: after any number of slips the words equal those of a
+// fresh SerDes that never slipped, and the slip phase counts from 0 again
+
+void check_serdes_reset(int width, unsigned slips, std::mt19937_64& rng) {
+  const unsigned spacing = 32;
+  LineStream line(rng());
+  line.add_noise(uint64_t(width) * spacing * (slips + unsigned(width) + 8));
+  const unsigned offset = unsigned(rng() % unsigned(width));
+  const uint64_t seed = rng();
+  Serdes slipped(line, width, offset, seed);
+  Serdes fresh(line, width, offset, seed);
+  slipped.set_slip_latency(unsigned(1 + rng() % 16));
+  slipped.start();
+  fresh.start();
+  const std::string tag = "serdes reset W=" + std::to_string(width) + " after " + std::to_string(slips) + " slips: ";
+
+  // Runs both and compares the words after the first `skip`, in which a
+  // slip can still be pending. `shift` is the slipped boundary's lead.
+  uint64_t cycle = 0;
+  const auto run = [&](unsigned skip, unsigned words, int64_t shift, const std::string& where) {
+    for (unsigned i = 0; i < skip + words; ++i) {
+      const RxWord a = slipped.next(cycle);
+      const RxWord b = fresh.next(cycle++);
+      if (i < skip) continue;
+      const bool in_line = a.line_bit >= 0 && uint64_t(a.line_bit) + unsigned(width) <= line.bits().size();
+      std::string fault;
+      if (a.line_bit != b.line_bit + shift) {
+        fault = "line bit " + std::to_string(a.line_bit) + ", expected " + std::to_string(b.line_bit + shift);
+      } else if (shift == 0 && a.data != b.data) {
+        fault = "word differs from the fresh SerDes";
+      } else if (in_line && a.data != line.bits().bits(uint64_t(a.line_bit), unsigned(width))) {
+        fault = "word differs from the line";
+      }
+      if (!fault.empty()) {
+        check(false, tag + where + ", word " + std::to_string(i - skip) + ": " + fault);
+        return;
+      }
+    }
+  };
+
+  // the slips, then one more that is still pending at the reset
+  for (unsigned k = 0; k < slips; ++k) {
+    slipped.slip_pulse(cycle);
+    run(spacing, 0, 0, "");
+  }
+  check(slipped.slips() == slips, tag + std::to_string(slipped.slips()) + " slips applied");
+  slipped.slip_pulse(cycle);
+  slipped.line_reset();
+
+  const uint64_t probe = line.bits().size() - 1;
+  check(slipped.word_of(probe) == fresh.word_of(probe) && slipped.offset_of(probe) == fresh.offset_of(probe),
+        tag + "the last line bit is placed differently from the fresh SerDes");
+  run(0, 2 * spacing, 0, "after the reset");
+  check(slipped.slips() == slips, tag + "the slip pending at the reset was applied");
+
+  // the slip that completes W since the reset returns to the fresh boundary
+  for (int k = 1; k <= width; ++k) {
+    slipped.slip_pulse(cycle);
+    run(16, spacing - 16, k % width, "slip " + std::to_string(k) + " after the reset");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -249,6 +311,9 @@ int main(int argc, char** argv) {
     check_loopback(width, 0, rng);
     check_loopback(width, unsigned(width) - 1, rng);
     check_loopback(width, unsigned(rng() % unsigned(width)), rng);
+    for (unsigned slips : {0u, 1u, unsigned(width) - 1, unsigned(width), unsigned(width) + 1,
+                           unsigned(rng() % (3 * unsigned(width)))})
+      check_serdes_reset(width, slips, rng);
   }
   std::printf("model_selftest: %d failures\n", failures);
   return failures ? 1 : 0;

@@ -123,6 +123,14 @@ void Serdes::add_drop(uint64_t word, unsigned bits) { drops_.push_back({word, bi
 
 void Serdes::slip_pulse(uint64_t cycle) { pending_slips_.push_back(cycle + slip_latency_); }
 
+// The boundary moves back by the slips since the last multiple of W, so the
+// bits that they skipped come again.
+void Serdes::line_reset() {
+  pending_slips_.clear();
+  if (started_) cursor_ -= int64_t(phase_);
+  phase_ = 0;
+}
+
 bool Serdes::exhausted() const { return started_ && cursor_ >= int64_t(line_.bits().size()); }
 
 RxWord Serdes::next(uint64_t cycle) {
@@ -136,7 +144,8 @@ RxWord Serdes::next(uint64_t cycle) {
   while (!pending_slips_.empty() && pending_slips_.front() <= cycle) {
     pending_slips_.pop_front();
     ++slips_;
-    if (started_) cursor_ += slips_ % unsigned(width_) ? 1 : 1 - int64_t(width_);
+    phase_ = (phase_ + 1) % unsigned(width_);
+    if (started_) cursor_ += phase_ ? 1 : 1 - int64_t(width_);
   }
 
   if (!started_) {
