@@ -22,19 +22,6 @@ void loss_until(DsBench& bench, uint64_t from, const TxFrame& frame, unsigned of
   bench.serdes.add_drop(from + 4, (current + width - offset) % width);
 }
 
-// The SerDes model keeps its slip count through a line reset, where the
-// deserializer contract returns the word boundary to that of no slip. The
-// slips still missing to the next multiple of W are applied at once at the
-// reset instead, which moves the boundary back by the count modulo W and
-// delivers those bits again. `extra` counts the slips added this way.
-void reset_deserializer(DsBench& bench, uint64_t& extra) {
-  const uint64_t width = uint64_t(bench.width());
-  if (bench.serdes.slips() != bench.slip_pulses + extra) bench.h.fatal("ds: a slip was pending at the line reset");
-  const uint64_t missing = (width - bench.serdes.slips() % width) % width;
-  for (uint64_t i = 0; i < missing; ++i) bench.serdes.slip_pulse(0);
-  extra += missing;
-}
-
 std::vector<unsigned> shuffled(Harness& h, unsigned first, unsigned count) {
   std::vector<unsigned> values;
   for (unsigned i = 0; i < count; ++i) values.push_back(first + i);
@@ -180,10 +167,10 @@ HBL_TEST(ds_lock_line_reset) {
   if (before_checker.codewords() < 2 * kCodewords)
     h.fail("ds: " + std::to_string(before_checker.codewords()) + " codewords checked before the reset, expected at least " +
            std::to_string(2 * kCodewords));
-  uint64_t extra_slips = 0;
+  if (bench.serdes.slips() != bench.slip_pulses) h.fatal("ds: a slip was pending at the line reset");
   h.set_line_reset(true);
   in_reset = true;
-  reset_deserializer(bench, extra_slips);
+  bench.serdes.line_reset();
   h.run_line_cycles(1 + h.random_below(60));
   h.set_line_reset(false);
   const uint64_t release = h.pclk_cycle();
