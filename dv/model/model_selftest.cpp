@@ -311,6 +311,8 @@ int main(int argc, char** argv) {
     check_loopback(width, 0, rng);
     check_loopback(width, unsigned(width) - 1, rng);
     check_loopback(width, unsigned(rng() % unsigned(width)), rng);
+  }
+  for (int width : {32, 64}) {
     for (unsigned slips : {0u, 1u, unsigned(width) - 1, unsigned(width), unsigned(width) + 1,
                            unsigned(rng() % (3 * unsigned(width)))})
       check_serdes_reset(width, slips, rng);
