@@ -192,8 +192,16 @@ void UsFrameTable::add(const UsFrameTiming& frame) {
   while (frames_.size() > capacity_) frames_.pop_front();
 }
 
+void UsFrameTable::add_discarded(uint64_t psync_edge) {
+  UsFrameTiming entry;
+  entry.psync_edge = psync_edge;
+  entry.discarded = true;
+  add(entry);
+}
+
 const UsFrameTiming* UsFrameTable::find(unsigned sfc_low) const {
   for (auto it = frames_.rbegin(); it != frames_.rend(); ++it) {
+    if (it->discarded) continue;
     if ((it->sfc & 0xFF) == (sfc_low & 0xFF)) return &*it;
   }
   return nullptr;

@@ -153,12 +153,15 @@ struct UsFrameTiming {
   int64_t arrival = 0;  // T in line bits
   uint32_t response = 0;
   uint32_t eq_delay = 0;
+  bool discarded = false;  // SFC failed HEC: holds a place, never found
 };
 
 class UsFrameTable {
  public:
   explicit UsFrameTable(unsigned capacity) : capacity_(capacity) {}
   void add(const UsFrameTiming& frame);
+  // a frame whose SFC failed HEC, which pushes the oldest one out
+  void add_discarded(uint64_t psync_edge);
   void clear() { frames_.clear(); }
   // newest entry with the SFC low byte, or nullptr
   const UsFrameTiming* find(unsigned sfc_low) const;
