@@ -9,6 +9,8 @@ namespace us {
 
 namespace {
 
+constexpr uint64_t kModelPonid = 0x2D2D2D2D2D2D2ull;
+
 // word bits covering upstream bits lo..hi of a word whose bit W-1 is `base`
 uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
   lo = std::max(lo, base);
@@ -81,9 +83,31 @@ void UsEnv::start_line(unsigned bit_offset, bool compat, uint64_t first_sfc, uns
   scheduler_.timing().set_strobe_phase(strobe_phase);
   strobe_on_ = true;
   write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u));
+  model_serdes_.reset();
+  model_stream_.reset();
+  model_errors_ = nullptr;
   source_ = std::make_unique<LineFrameSource>(h.width(), h.random(), bit_offset);
+  source_->set_sfc(first_sfc & kFieldMask);
+  begin_line(bit_offset, first_sfc);
+}
+
+void UsEnv::start_model_line(unsigned bit_offset, bool compat, uint64_t first_sfc, unsigned strobe_phase,
+                             FrameErrorMaker errors) {
+  compat_ = compat;
+  scheduler_.timing().set_strobe_phase(strobe_phase);
+  strobe_on_ = true;
+  write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u));
+  source_.reset();
+  model_serdes_.reset();
+  model_errors_ = std::move(errors);
+  model_stream_ = std::make_unique<LineStream>(h.random());
+  model_serdes_ = std::make_unique<Serdes>(*model_stream_, h.width(), bit_offset, h.random());
+  model_serdes_->start();
+  begin_line(bit_offset, first_sfc);
+}
+
+void UsEnv::begin_line(unsigned bit_offset, uint64_t first_sfc) {
   first_sfc_ = first_sfc & kFieldMask;
-  source_->set_sfc(first_sfc_);
   prefix_ = bit_offset;
   buffer_ = 0;
   buffered_ = 0;
@@ -107,7 +131,47 @@ void UsEnv::start_line(unsigned bit_offset, bool compat, uint64_t first_sfc, uns
 
 void UsEnv::set_signal(bool present) { signal_ = present; }
 
+const TxFrame& UsEnv::model_frame(uint64_t index) {
+  if (!model_stream_) h.fatal("us: model_frame() without a model line");
+  while (model_stream_->frames().size() <= index) {
+    const uint64_t next = model_stream_->frames().size();
+    FrameSpec spec;
+    spec.sfc = (first_sfc_ + next) & kFieldMask;
+    spec.ponid = kModelPonid;
+    if (model_errors_) model_errors_(next, spec);
+    if (spec.psync_flip != 0) fail("stimulus: PSync of model frame " + std::to_string(next) + " flipped");
+    model_stream_->add_frame(spec);
+  }
+  return model_stream_->frames()[index];
+}
+
+void UsEnv::add_line_burst(uint64_t index, uint64_t bit, unsigned length) {
+  if (!model_serdes_) h.fatal("us: add_line_burst() without a model line");
+  if (bit < kPsbdBits || bit + length > kFrameBits) {
+    fail("stimulus: line burst at bit " + std::to_string(bit) + " of frame " + std::to_string(index) +
+         " reaches a PSync or PSBd");
+    return;
+  }
+  const uint64_t line_bit = index * kFrameBits + bit;
+  const uint64_t word = model_serdes_->word_of(line_bit);
+  if (word <= model_serdes_->words_since_start()) {
+    fail("stimulus: line burst at bit " + std::to_string(bit) + " of frame " + std::to_string(index) +
+         " already sent");
+    return;
+  }
+  model_serdes_->add_burst(word, model_serdes_->offset_of(line_bit), length);
+}
+
+// Words of the model line. Frames are generated a word ahead of the
+// deserializer, so those sent so far are the only ones held.
+uint64_t UsEnv::next_model_word() {
+  const uint64_t end = (model_serdes_->words_since_start() + 2) * build_.width;
+  while (model_stream_->bits().size() < end) model_frame(model_stream_->frames().size());
+  return model_serdes_->next(h.line_cycle()).data;
+}
+
 void UsEnv::break_psync(unsigned frames) {
+  if (model_serdes_) fail("stimulus: break_psync() on a model line");
   if (!source_) return;
   source_->break_psync(frames);
   broken_from_ = source_->frames_started();
@@ -115,6 +179,7 @@ void UsEnv::break_psync(unsigned frames) {
 }
 
 void UsEnv::set_line_sfc(uint64_t sfc) {
+  if (model_serdes_) fail("stimulus: set_line_sfc() on a model line");
   if (!source_) return;
   source_->set_sfc(sfc);
   sfc_base_ = sfc & kFieldMask;
@@ -154,9 +219,9 @@ void UsEnv::frame_arrived(FrameArrival& frame, uint64_t cycle) {
   frame.epoch = epoch_;
 
   // SFC sequence between consecutive frames in sync
-  if (frame.in_sync && !frames_.empty() && &frames_.back() != &frame) {
+  if (frame.in_sync && !frame.sfc_failed && !frames_.empty() && &frames_.back() != &frame) {
     const FrameArrival& last = frames_.back();
-    if (last.in_sync && last.epoch == frame.epoch && last.index + 1 == frame.index) {
+    if (last.in_sync && !last.sfc_failed && last.epoch == frame.epoch && last.index + 1 == frame.index) {
       const uint64_t predicted = (last.sfc + 1) & kFieldMask;
       const uint64_t ahead = (frame.sfc - predicted) & kFieldMask;
       if (frame.sfc != predicted) cover::hit(ahead < (kFieldMask >> 1) ? "us.sfc_jump_forward" : "us.sfc_jump_backward");
@@ -212,14 +277,14 @@ void UsEnv::end_flush(uint64_t edge) {
 }
 
 void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
-  if (!line_on_ || !source_) {
+  if (!line_on_ || (!source_ && !model_serdes_)) {
     data = 0;
     sd = false;
     return;
   }
   const unsigned width = build_.width;
   auto refill = [&]() {
-    const uint64_t word = source_->next_word();
+    const uint64_t word = source_ ? source_->next_word() : next_model_word();
     buffer_ |= static_cast<unsigned __int128>(word) << (128 - buffered_ - width);
     buffered_ += width;
   };
@@ -274,6 +339,12 @@ void UsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
     // slip, which the slips applied modulo W give
     const uint64_t applied = slips_ - slip_due_.size();
     frame.arrival = int64_t(cycle) * width + int64_t(applied % width) + frame.position;
+    if (model_stream_) {
+      const FrameSpec& spec = model_frame(frame.index).spec;
+      const HecResult sfc = hec_decode(hec_encode(spec.sfc) ^ spec.sfc_flip);
+      frame.sfc_failed = !sfc.valid;
+      if (sfc.valid) frame.sfc = sfc.field;
+    }
     frame_arrived(frame, cycle);
     frames_.push_back(frame);
     ++next_frame_;
@@ -348,6 +419,9 @@ void UsEnv::reset_line(unsigned cycles) {
   active_bank_ = 0;
   frames_.clear();
   source_.reset();
+  model_serdes_.reset();
+  model_stream_.reset();
+  model_errors_ = nullptr;
   h.run_line_cycles(16);
   h.run_pclk_cycles(16);
   active_ = true;
@@ -562,7 +636,12 @@ UsFrameTable UsEnv::table_at(uint64_t edge, bool settled, uint64_t epoch) const 
   UsFrameTable table(build_.table_frames());
   const uint64_t settle = settled ? kTableSettle : 0;
   for (const FrameArrival& frame : frames_) {
-    if (frame.in_sync && frame.epoch == epoch && frame.psync_edge + settle < edge) table.add(frame_timing(frame));
+    if (!frame.in_sync || frame.epoch != epoch || frame.psync_edge + settle >= edge) continue;
+    if (frame.sfc_failed) {
+      table.add_discarded(frame.psync_edge);
+    } else {
+      table.add(frame_timing(frame));
+    }
   }
   return table;
 }

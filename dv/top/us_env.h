@@ -63,8 +63,13 @@ struct FrameArrival {
   int64_t arrival = 0;    // T
   bool in_sync = false;
   bool psync_broken = false;
+  bool sfc_failed = false;  // SFC failed HEC, so the frame was discarded
   uint64_t epoch = 0;  // sync periods since the line started
 };
+
+// sets the errors of frame `index` of a model line; spec.sfc and spec.ponid
+// come filled in
+using FrameErrorMaker = std::function<void(uint64_t index, FrameSpec& spec)>;
 
 struct UsStats {
   uint64_t accepted = 0;
@@ -91,6 +96,17 @@ class UsEnv {
 
   // line: frames with consecutive SFCs behind `bit_offset` random bits
   void start_line(unsigned bit_offset, bool compat, uint64_t first_sfc, unsigned strobe_phase);
+  // The same line from the model's frame generator and deserializer, so that
+  // its frames can carry symbol errors and PSBd bit flips. The PSync must stay
+  // intact, as the sync states here follow the PSync alone.
+  void start_model_line(unsigned bit_offset, bool compat, uint64_t first_sfc, unsigned strobe_phase,
+                        FrameErrorMaker errors);
+  bool model_line() const { return bool(model_serdes_); }
+  // frame `index` of the model line, generated now when not yet sent
+  const TxFrame& model_frame(uint64_t index);
+  // a burst of random bits from `bit` of frame `index`, clear of its PSync
+  // and PSBd and of the next frame's
+  void add_line_burst(uint64_t index, uint64_t bit, unsigned length);
   // runs until sync and checks SYNC_STATUS; true when locked
   bool lock(uint64_t max_cycles = 200000);
   void reset_line(unsigned cycles = 20);
@@ -272,6 +288,8 @@ class UsEnv {
   void end_flush(uint64_t edge);
   void use_active_bank();
   void fail(const std::string& what) const;
+  void begin_line(unsigned bit_offset, uint64_t first_sfc);
+  uint64_t next_model_word();
   void retire_bursts();
   void dump_burst(const Burst& burst);
 
@@ -285,6 +303,9 @@ class UsEnv {
 
   // line
   std::unique_ptr<LineFrameSource> source_;
+  std::unique_ptr<LineStream> model_stream_;
+  std::unique_ptr<Serdes> model_serdes_;
+  FrameErrorMaker model_errors_;
   bool line_on_ = false;
   bool strobe_on_ = false;
   bool compat_ = false;
