@@ -184,6 +184,12 @@ accepted grant gets one verdict and at most one outcome, in order.
    * - grants on every frame across the SFC wraparound and across a
        forward and a backward SFC jump
      - ``us_sfc_edges_*``
+   * - grants on every frame of a downstream line with corrected and
+       uncorrectable codewords, bursts of bit errors and corrected PSBd
+       structures, and frames whose SFC fails HEC: their grants get
+       BAD_FRAME, and each holds a place in the frame table that pushes
+       the oldest frame out
+     - ``us_line_errors_*`` (four builds)
    * - loss of signal while the last frame's PSBd is being decoded (CR-1)
      - ``us_loss_in_decode_*``
    * - loss on the first and last word of a burst and one edge either side,
