@@ -20,6 +20,10 @@ module tb_xgtc_parse #(
   localparam int READ_WORDS = 14;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam logic [31:0] MAGIC = 32'hF4A3_0000;
+  localparam int FRAME_WORDS = CW_PER_FRAME * CW_WORDS;
+  localparam int RECORD_LATENCY = 6;
+  localparam int OUTPUT_LATENCY = 7;
+  localparam int FLUSH_LATENCY = 8;
 
   // clock, reset, dut
 
@@ -96,6 +100,7 @@ module tb_xgtc_parse #(
   int frame_count;
   int word_count;
   int errors;
+  int cycles;
 
   initial begin
     string dir;
@@ -237,6 +242,34 @@ module tb_xgtc_parse #(
       repeat (FRAME_GAP + $urandom_range(0, 8)) @(negedge clk);
     end
   end
+
+  // cycle of every input word of the frame in flight, for the latency checks;
+  // a frame's output ends before the next frame's first beat
+
+  int word_cycle[FRAME_WORDS];
+  int input_word;
+  int sof_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && ds_tvalid) begin
+      if (ds_tuser.sof) begin
+        input_word = 0;
+        sof_cycle  = cycles;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        word_cycle[input_word] = cycles;
+        input_word++;
+      end
+    end
+  end
+
+  function automatic void check_latency(string what, int word, int latency);
+    if (cycles - word_cycle[word] != latency) begin
+      $error("%s given %0d cycles after its word %0d, expected %0d", what, cycles - word_cycle[word],
+             word, latency);
+      errors++;
+    end
+  endfunction
 
   // parser checks
 
@@ -420,7 +453,6 @@ module tb_xgtc_parse #(
 
   // every check runs at the negedge, after the DUT's edge
 
-  int cycles;
   bit finishing;
 
   always @(negedge clk) begin
@@ -463,6 +495,10 @@ module tb_xgtc_parse #(
             errors++;
           end
           current_sfc = frames[check_frame].sfc;
+          if (cycles - sof_cycle != RECORD_LATENCY) begin
+            $error("frame %0d record %0d cycles after its first beat", check_frame, cycles - sof_cycle);
+            errors++;
+          end
           check_frame++;
         end
       end
@@ -504,6 +540,12 @@ module tb_xgtc_parse #(
                    unit_frame, unit_index, unit.kind, unit.first, unit.last, unit.errored,
                    unit.data, flags, data);
             errors++;
+          end
+          // a unit is given after its second word, or after the first of a cut one
+          if (2 * unit_index + 2 >= frames[unit_frame].delivered * CW_WORDS) begin
+            check_latency("cut unit", 2 * unit_index + 1, (W == 64) ? FLUSH_LATENCY : OUTPUT_LATENCY);
+          end else begin
+            check_latency("unit", 2 * unit_index + 2, OUTPUT_LATENCY);
           end
           units_checked++;
           unit_index++;
@@ -547,6 +589,11 @@ module tb_xgtc_parse #(
             pay_word++;
             pay_words_checked++;
           end
+        end
+        if (W == 64 && pay_side.last) begin
+          check_latency("last payload word", pay_word - 1, FLUSH_LATENCY);
+        end else begin
+          check_latency("payload beat", pay_word - 1, OUTPUT_LATENCY);
         end
         if (!pay_side.last && pay_keep != '1) begin
           $error("frame %0d payload: lanes dropped before the last beat", pay_frame);
@@ -613,6 +660,8 @@ module tb_xgtc_parse #(
   initial begin
     errors = 0;
     cycles = 0;
+    input_word = 0;
+    sof_cycle = 0;
     check_frame = 0;
     event_frame = 0;
     unit_frame = 0;
