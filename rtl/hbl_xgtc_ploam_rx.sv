@@ -174,8 +174,12 @@ module hbl_xgtc_ploam_rx #(
   logic ram_read;
   logic [WORD_INDEX_BITS-1:0] word;
 
+  index_t read_index;
+
   assign word = rd_word;
   assign ram_read = rd_en && (word < WORD_ERRORED_SFC);
+  // words 12 to 15 are not in the RAM, and their index is held in range
+  assign read_index = (word < WORD_ERRORED_SFC) ? word[WORD_INDEX_BITS-1:1] : '0;
 
   hbl_ram_1r1w #(
       .DEPTH(ROWS),
@@ -186,7 +190,7 @@ module hbl_xgtc_ploam_rx #(
       .wr_addr(row_of(write_slot_q, index)),
       .wr_data(unit.data),
       .rd_en  (ram_read),
-      .rd_addr(row_of(read_slot_q, word[WORD_INDEX_BITS-1:1])),
+      .rd_addr(row_of(read_slot_q, read_index)),
       .rd_data(ram_data)
   );
 

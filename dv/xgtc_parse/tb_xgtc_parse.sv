@@ -1,11 +1,15 @@
 module tb_xgtc_parse #(
-    parameter int unsigned WIDTH = 64
+    parameter int unsigned WIDTH = 64,
+    // 1 takes the parameter-range build of the width: 2 messages at W = 32,
+    // 16 in the register-file macro at W = 64
+    parameter bit RANGE = 1'b0
 );
 
   import hbl_pkg::*;
   import hbl_xgtc_pkg::*;
 
-  localparam hbl_cfg_t CFG = (WIDTH == 32) ? HBL_CFG_XGSPON_W32 : HBL_CFG_XGSPON_W64;
+  localparam hbl_cfg_t CFG = RANGE ? ((WIDTH == 32) ? HBL_CFG_RANGE_MIN : HBL_CFG_RANGE_MAX) :
+      ((WIDTH == 32) ? HBL_CFG_XGSPON_W32 : HBL_CFG_XGSPON_W64);
   localparam int W = WIDTH;
   localparam int LANES = W / 32;
   localparam int DEPTH = CFG.ploam_rx_depth;
