@@ -18,9 +18,13 @@ frames.hex is a flat list of 32-bit words, one record per frame:
   then   payload present, its start word, its word count, truncated
 
 frames_count.hex holds the frame count and the word count. The HLend HEC is
-built with galois and checked against a plain division by g(x).
+built with galois and checked against a plain division by g(x). The outcome
+of a received HLend comes from a search of every pattern of up to two errors
+over the unshortened structure, and the expected units and payload follow the
+lengths decoded that way.
 """
 
+import itertools
 import os
 import sys
 
@@ -68,6 +72,40 @@ class HlendCode:
         assert value == (field << 12) | poly_remainder(field << 12, GENERATOR)
         parity = bin(value).count("1") & 1
         return (value << 1) | parity
+
+
+def is_codeword(value):
+    """A 64-bit structure: BCH(63,51) in bits 63..1 and even weight."""
+    return poly_remainder(value >> 1, GENERATOR) == 0 and bin(value).count("1") % 2 == 0
+
+
+def decode_hlend(received):
+    """Search every pattern of up to two errors over the 64-bit unshortened
+    structure, as a decoder of the full code sees it. Returns (field, errors
+    corrected) or None when no codeword is within two bits, and None as well
+    when the nearest codeword has a bit set in the 32 shortened zeros."""
+    positions = range(64)
+    for weight in range(3):
+        for pattern in itertools.combinations(positions, weight):
+            candidate = received
+            for position in pattern:
+                candidate ^= 1 << position
+            if is_codeword(candidate):
+                if candidate >> 32:
+                    return None
+                return candidate >> 13, weight
+    return None
+
+
+def decode_hlend_full(received):
+    for weight in range(3):
+        for pattern in itertools.combinations(range(64), weight):
+            candidate = received
+            for position in pattern:
+                candidate ^= 1 << position
+            if is_codeword(candidate):
+                return candidate
+    return None
 
 
 def unit_words(unit):
@@ -131,19 +169,35 @@ def main():
         else:
             bad.discard(0)
 
-        # HLend bit errors, 0 to 3
-        if 1 <= index <= 3:
+        # HLend bit errors, 0 to 4; four errors can land within two bits of
+        # another codeword, and frames 8 and 9 are chosen to do so
+        if index <= 3:
             errors = index
-        elif index == 7:
-            errors = 3
+        elif index in (5, 6):
+            errors = 0
+        elif index in (7, 8, 9):
+            errors = 3 if index == 7 else 4
         else:
-            errors = int(rng.choice(4, p=[0.55, 0.2, 0.15, 0.1]))
+            errors = int(rng.choice(5, p=[0.5, 0.2, 0.15, 0.1, 0.05]))
         field = (bwmap_len << 8) | ploam_count
-        hlend = hec.encode(field)
-        for position in rng.choice(32, size=errors, replace=False):
-            hlend ^= 1 << int(position)
-        accepted = errors <= 2 and 0 not in bad
-        corrected = accepted and errors > 0
+        sent = hec.encode(field)
+        while True:
+            hlend = sent
+            for position in rng.choice(32, size=errors, replace=False):
+                hlend ^= 1 << int(position)
+            decoded = decode_hlend(hlend)
+            if index == 8 and (decoded is not None or decode_hlend_full(hlend) is None):
+                continue
+            if index == 9 and decoded is None:
+                continue
+            break
+        accepted = decoded is not None and 0 not in bad
+        corrected = accepted and decoded[1] > 0
+        if errors <= 2:
+            assert decoded == (field, errors)
+        if errors == 3:
+            assert decoded is None
+        decoded_bwmap_len, decoded_ploam_count = (decoded[0] >> 8, decoded[0] & 0xFF) if accepted else (0, 0)
 
         # ONU-ID assignment, changed now and then
         if rng.random() < 0.15:
@@ -154,7 +208,6 @@ def main():
         # header units: allocation structures, then PLOAM messages
         unit_data = [int(rng.integers(0, 1 << 63, dtype=np.uint64)) * 2 + rand(2)
                      for _ in range(units)]
-        addressed_of = []
         for message in range(ploam_count):
             pick = rng.random()
             if pick < 0.35:
@@ -172,32 +225,38 @@ def main():
             padding = rand(64) if rng.random() < 0.2 else 0
             slot = bwmap_len + PLOAM_UNITS * message
             unit_data[slot] = (unit_data[slot] & ((1 << 48) - 1)) | (((padding << 10) | target) << 48)
-            addressed_of.append(target == BROADCAST or (assigned and target == onu_id))
 
         header = [hlend]
         for unit in unit_data:
             header.extend(unit_words(unit))
         assert len(header) == header_words
 
+        def frame_word(k):
+            return header[k] if k < header_words else payload_word(index, k)
+
         def errored_word(k):
             return (k // CW_WORDS) in bad
 
-        # expected units
+        # expected units, as the decoded HLend cuts the frame
         expected_units = []
+        decoded_units = decoded_bwmap_len + PLOAM_UNITS * decoded_ploam_count
+        decoded_header_words = 1 + 2 * decoded_units
         if accepted:
-            for u in range(units):
+            for u in range(decoded_units):
                 first_word = 1 + 2 * u
-                is_ploam = u >= bwmap_len
-                phase = (u - bwmap_len) % PLOAM_UNITS if is_ploam else 0
+                is_ploam = u >= decoded_bwmap_len
+                phase = (u - decoded_bwmap_len) % PLOAM_UNITS if is_ploam else 0
                 first = not is_ploam or phase == 0
                 last = not is_ploam or phase == PLOAM_UNITS - 1
-                addressed = is_ploam and first and addressed_of[(u - bwmap_len) // PLOAM_UNITS]
+                message_onu_id = (frame_word(first_word) >> 16) & BROADCAST
+                addressed = is_ploam and first and (
+                    message_onu_id == BROADCAST or (assigned and message_onu_id == onu_id))
                 if first_word + 1 < delivered_words:
                     errored = errored_word(first_word) or errored_word(first_word + 1)
-                    data = unit_data[u]
+                    data = (frame_word(first_word) << 32) | frame_word(first_word + 1)
                 elif first_word < delivered_words:
                     errored, last = True, True
-                    data = unit_data[u] & ~0xFFFFFFFF
+                    data = frame_word(first_word) << 32
                 else:
                     break
                 flags = int(is_ploam) | (int(first) << 1) | (int(last) << 2) | \
@@ -207,9 +266,9 @@ def main():
                     break
 
         # expected payload
-        present = accepted and header_words < delivered_words
-        start = header_words if present else 0
-        count = delivered_words - header_words if present else 0
+        present = accepted and decoded_header_words < delivered_words
+        start = decoded_header_words if present else 0
+        count = delivered_words - decoded_header_words if present else 0
 
         record = [MAGIC | index, delivered,
                   int(truncated) | (int(assigned) << 1) | (onu_id << 16),
@@ -220,7 +279,8 @@ def main():
         record.extend((mask >> (32 * i)) & 0xFFFFFFFF for i in range(MASK_WORDS))
         record.append(len(header))
         record.extend(header)
-        record.append(int(accepted) | (int(corrected) << 1) | (bwmap_len << 8) | (ploam_count << 20))
+        record.append(int(accepted) | (int(corrected) << 1) | (decoded_bwmap_len << 8) |
+                      (decoded_ploam_count << 20))
         record.append(len(expected_units))
         for flags, data in expected_units:
             record.append(flags)
