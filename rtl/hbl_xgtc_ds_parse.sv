@@ -3,22 +3,22 @@ module hbl_xgtc_ds_parse #(
     localparam int unsigned W = Cfg.width,
     localparam int unsigned LANES = W / 32
 ) (
-    input  logic                                     clk,
+    input  logic                                         clk,
     // rst_n also disables the checks at the end of the module
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_n,
+    input  logic                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                     ds_tvalid,
-    input  logic                         [    W-1:0] ds_tdata,
-    input  logic                                     ds_tlast,
-    input  hbl_pkg::hbl_ds_tuser_t                   ds_tuser,
-    output hbl_xgtc_pkg::hbl_xgtc_frame_t            frame,
-    output hbl_xgtc_pkg::hbl_xgtc_unit_t             unit,
-    output hbl_xgtc_pkg::hbl_xgtc_pay_side_t         pay_side,
-    output logic                         [    W-1:0] pay_data,
-    output logic                         [LANES-1:0] pay_keep,
-    output logic                         [LANES-1:0] pay_errored,
-    output hbl_xgtc_pkg::hbl_parse_event_t           events
+    input  logic                                         ds_tvalid,
+    input  logic                             [    W-1:0] ds_tdata,
+    input  logic                                         ds_tlast,
+    input  hbl_pkg::hbl_ds_tuser_t                       ds_tuser,
+    output hbl_xgtc_pkg::hbl_xgtc_frame_t                frame,
+    output hbl_xgtc_pkg::hbl_xgtc_unit_t                 unit,
+    output hbl_xgtc_pkg::hbl_xgtc_pay_side_t             pay_side,
+    output logic                             [    W-1:0] pay_data,
+    output logic                             [LANES-1:0] pay_keep,
+    output logic                             [LANES-1:0] pay_errored,
+    output hbl_xgtc_pkg::hbl_parse_event_t               events
 );
 
   import hbl_pkg::*;
@@ -247,9 +247,9 @@ module hbl_xgtc_ds_parse #(
 
   if (W == 32) begin : g_w32
 
-    logic half_q;
+    logic  half_q;
     word_t carry_q;
-    logic carry_uncorrectable_q;
+    logic  carry_uncorrectable_q;
 
     always_comb begin
       unit_fire = 1'b0;
@@ -527,17 +527,16 @@ module hbl_xgtc_ds_parse #(
   end
 
   ap_sof_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) ds_tvalid |-> (ds_tuser.sof == !input_open_q))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ds_tvalid |-> (ds_tuser.sof == !input_open_q))
   else $error("sof inside a frame or a frame without sof");
 
   ap_frame_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ds_tvalid && ds_tlast |=> !ds_tvalid [* 2])
+  assert property (@(posedge clk) disable iff (!rst_n) ds_tvalid && ds_tlast |=> !ds_tvalid [* 2])
   else $error("a beat within two cycles of the previous frame's last beat");
 
   ap_launch_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      launch |=> !launch [* DELAY])
+  assert property (@(posedge clk) disable iff (!rst_n) launch |=> !launch [* DELAY])
   else $error("a second HLend while the first is decoding");
 
   // output protocol
@@ -576,8 +575,7 @@ module hbl_xgtc_ds_parse #(
   else $error("a frame record while a field of the previous frame is open");
 
   ap_unit_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      unit.valid |-> (unit.first == !unit_open_q))
+  assert property (@(posedge clk) disable iff (!rst_n) unit.valid |-> (unit.first == !unit_open_q))
   else $error("a unit's first flag does not follow the previous unit's last");
 
   ap_payload_first :
@@ -607,8 +605,7 @@ module hbl_xgtc_ds_parse #(
   else $error("truncated on a payload beat other than the last");
 
   ap_frame_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decode_valid |-> !active_q)
+  assert property (@(posedge clk) disable iff (!rst_n) decode_valid |-> !active_q)
   else $error("an HLend decoded while the previous frame is still being split");
 
   // truncation falls on a codeword boundary, which always cuts a unit after

@@ -6,22 +6,22 @@ module hbl_xgtc_ploam_rx #(
     localparam int unsigned LANES = W / 32
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                                                     clk,
+    input  logic                                                              clk,
     // rst_n also disables the checks at the end of the module
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                     rst_n,
+    input  logic                                                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  hbl_xgtc_pkg::hbl_xgtc_frame_t                            frame,
-    input  hbl_xgtc_pkg::hbl_xgtc_unit_t                             unit,
-    input  logic                         [hbl_xgtc_pkg::ONU_ID_BITS-1:0] onu_id,
-    input  logic                                                     onu_id_valid,
-    input  logic                                                     rd_en,
-    input  logic                         [                      3:0] rd_word,
-    output logic                                                     rd_valid,
-    output logic                         [                     31:0] rd_data,
-    input  logic                                                     pop,
-    output logic                         [                      4:0] count,
-    output hbl_xgtc_pkg::hbl_ploam_rx_event_t                        events
+    input  hbl_xgtc_pkg::hbl_xgtc_frame_t                                     frame,
+    input  hbl_xgtc_pkg::hbl_xgtc_unit_t                                      unit,
+    input  logic                              [hbl_xgtc_pkg::ONU_ID_BITS-1:0] onu_id,
+    input  logic                                                              onu_id_valid,
+    input  logic                                                              rd_en,
+    input  logic                              [                          3:0] rd_word,
+    output logic                                                              rd_valid,
+    output logic                              [                         31:0] rd_data,
+    input  logic                                                              pop,
+    output logic                              [                          4:0] count,
+    output hbl_xgtc_pkg::hbl_ploam_rx_event_t                                 events
 );
 
   import hbl_pkg::*;
@@ -232,7 +232,9 @@ module hbl_xgtc_ploam_rx #(
   always_comb begin
     read_word = '0;
     if (word_q == WORD_ERRORED_SFC) begin
-      read_word = {head_errored_q, (WORD_BITS - 1 - SFC_HIGH_BITS)'(0), head_sfc_q[SFC_BITS-1:WORD_BITS]};
+      read_word = {
+        head_errored_q, (WORD_BITS - 1 - SFC_HIGH_BITS)'(0), head_sfc_q[SFC_BITS-1:WORD_BITS]
+      };
     end else if (word_q == WORD_SFC_LOW) begin
       read_word = head_sfc_q[WORD_BITS-1:0];
     end else if (word_q < WORD_ERRORED_SFC) begin
@@ -295,8 +297,7 @@ module hbl_xgtc_ploam_rx #(
   else $error("read data without a read");
 
   ap_unit_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ploam_unit |-> (unit.first == !open_q))
+  assert property (@(posedge clk) disable iff (!rst_n) ploam_unit |-> (unit.first == !open_q))
   else $error("a PLOAM unit out of message order");
 
   ap_message_length :
@@ -314,8 +315,7 @@ module hbl_xgtc_ploam_rx #(
   else $error("a frame record inside a PLOAM message");
 
   ap_empty_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_en && count_q == '0 |-> ##2 rd_data == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en && count_q == '0 |-> ##2 rd_data == '0)
   else $error("a read of an empty FIFO returned data");
 `endif
 

@@ -141,7 +141,7 @@ module tb_xgtc_parse #(
     int bwmap_len;
     int ploam_count;
     int unit_base;
-    int units;
+    int unit_total;
     bit pay_present;
     int pay_start;
     int pay_count;
@@ -169,15 +169,15 @@ module tb_xgtc_parse #(
       end
       p += 5 + MASK_WORDS;
       r.header_words = int'(vector_mem[p]);
-      r.header_base = p + 1;
+      r.header_base  = p + 1;
       p += 1 + r.header_words;
       r.accepted = vector_mem[p][0];
       r.corrected = vector_mem[p][1];
       r.bwmap_len = int'(vector_mem[p][18:8]);
       r.ploam_count = int'(vector_mem[p][27:20]);
-      r.units = int'(vector_mem[p+1]);
+      r.unit_total = int'(vector_mem[p+1]);
       r.unit_base = p + 2;
-      p += 2 + 3 * r.units;
+      p += 2 + 3 * r.unit_total;
       r.pay_present = vector_mem[p][0];
       r.pay_start = int'(vector_mem[p+1]);
       r.pay_count = int'(vector_mem[p+2]);
@@ -250,7 +250,7 @@ module tb_xgtc_parse #(
   // cycle of every input word of the frame in flight, for the latency checks;
   // a frame's output ends before the next frame's first beat
 
-  int word_cycle[FRAME_WORDS];
+  int word_cycle [FRAME_WORDS];
   int input_word;
   int sof_cycle;
 
@@ -269,8 +269,8 @@ module tb_xgtc_parse #(
 
   function automatic void check_latency(string what, int word, int latency);
     if (cycles - word_cycle[word] != latency) begin
-      $error("%s given %0d cycles after its word %0d, expected %0d", what, cycles - word_cycle[word],
-             word, latency);
+      $error("%s given %0d cycles after its word %0d, expected %0d", what,
+             cycles - word_cycle[word], word, latency);
       errors++;
     end
   endfunction
@@ -299,7 +299,7 @@ module tb_xgtc_parse #(
   function automatic int next_with_units(int from);
     int f;
     f = from;
-    while (f < frame_count && frames[f].units == 0) f++;
+    while (f < frame_count && frames[f].unit_total == 0) f++;
     return f;
   endfunction
 
@@ -363,7 +363,7 @@ module tb_xgtc_parse #(
       expect_read_data[i]  = expect_read_data[i-1];
     end
     expect_read_valid[0] = rd_en_sampled;
-    expect_read_data[0]  = (fifo.size() == 0) ? '0 : message_word(fifo[0], int'(rd_word_sampled));
+    expect_read_data[0] = (fifo.size() == 0) ? '0 : message_word(fifo[0], int'(rd_word_sampled));
 
     commit = 1'b0;
     expect_events = '0;
@@ -377,7 +377,7 @@ module tb_xgtc_parse #(
         building.sfc = current_sfc;
         foreach (building.words[i]) building.words[i] = '0;
       end
-      building.words[2*building_units] = unit_sampled.data[63:32];
+      building.words[2*building_units]   = unit_sampled.data[63:32];
       building.words[2*building_units+1] = unit_sampled.data[31:0];
       building.errored |= unit_sampled.errored;
       building_units++;
@@ -425,7 +425,7 @@ module tb_xgtc_parse #(
     if (reader_left == 0) begin
       reader_mode = reader_mode_e'($urandom_range(0, 3));
       reader_left = $urandom_range(200, 6000);
-      drain_word = 0;
+      drain_word  = 0;
     end
     reader_left--;
     case (reader_mode)
@@ -433,7 +433,7 @@ module tb_xgtc_parse #(
       READER_DRAIN: begin
         // read every word of the head, then pop it
         if (drain_word < READ_WORDS) begin
-          rd_en = 1'b1;
+          rd_en   = 1'b1;
           rd_word = 4'(drain_word);
           drain_word++;
         end else begin
@@ -500,7 +500,8 @@ module tb_xgtc_parse #(
           end
           current_sfc = frames[check_frame].sfc;
           if (cycles - sof_cycle != RECORD_LATENCY) begin
-            $error("frame %0d record %0d cycles after its first beat", check_frame, cycles - sof_cycle);
+            $error("frame %0d record %0d cycles after its first beat", check_frame,
+                   cycles - sof_cycle);
             errors++;
           end
           check_frame++;
@@ -535,25 +536,27 @@ module tb_xgtc_parse #(
           int base;
           logic [31:0] flags;
           logic [63:0] data;
-          base = frames[unit_frame].unit_base + 3 * unit_index;
+          base  = frames[unit_frame].unit_base + 3 * unit_index;
           flags = vector_mem[base];
-          data = {vector_mem[base+1], vector_mem[base+2]};
+          data  = {vector_mem[base+1], vector_mem[base+2]};
           if (unit.kind != hbl_unit_kind_e'(flags[0]) || unit.first != flags[1] ||
               unit.last != flags[2] || unit.errored != flags[3] || unit.data !== data) begin
-            $error("frame %0d unit %0d: kind %0d first %0b last %0b errored %0b data %h, expected flags %02h data %h",
-                   unit_frame, unit_index, unit.kind, unit.first, unit.last, unit.errored,
-                   unit.data, flags, data);
+            $error(
+                "frame %0d unit %0d: kind %0d first %0b last %0b errored %0b data %h, expected flags %02h data %h",
+                unit_frame, unit_index, unit.kind, unit.first, unit.last, unit.errored, unit.data,
+                flags, data);
             errors++;
           end
           // a unit is given after its second word, or after the first of a cut one
           if (2 * unit_index + 2 >= frames[unit_frame].delivered * CW_WORDS) begin
-            check_latency("cut unit", 2 * unit_index + 1, (W == 64) ? FLUSH_LATENCY : OUTPUT_LATENCY);
+            check_latency("cut unit", 2 * unit_index + 1,
+                          (W == 64) ? FLUSH_LATENCY : OUTPUT_LATENCY);
           end else begin
             check_latency("unit", 2 * unit_index + 2, OUTPUT_LATENCY);
           end
           units_checked++;
           unit_index++;
-          if (unit_index == frames[unit_frame].units) begin
+          if (unit_index == frames[unit_frame].unit_total) begin
             unit_index = 0;
             unit_frame++;
           end
@@ -569,8 +572,8 @@ module tb_xgtc_parse #(
             errors++;
           end
           if (!pay_side.first || int'(pay_side.start_word) != frames[pay_frame].pay_start) begin
-            $error("frame %0d payload opens with first %0b start_word %0d, expected %0d", pay_frame,
-                   pay_side.first, pay_side.start_word, frames[pay_frame].pay_start);
+            $error("frame %0d payload opens with first %0b start_word %0d, expected %0d",
+                   pay_frame, pay_side.first, pay_side.start_word, frames[pay_frame].pay_start);
             errors++;
           end
           pay_word = frames[pay_frame].pay_start;
@@ -606,9 +609,10 @@ module tb_xgtc_parse #(
         if (pay_side.last) begin
           if (pay_word != frames[pay_frame].pay_start + frames[pay_frame].pay_count ||
               pay_side.truncated != frames[pay_frame].pay_truncated) begin
-            $error("frame %0d payload ends after word %0d truncated %0b, expected %0d words truncated %0b",
-                   pay_frame, pay_word, pay_side.truncated, frames[pay_frame].pay_count,
-                   frames[pay_frame].pay_truncated);
+            $error(
+                "frame %0d payload ends after word %0d truncated %0b, expected %0d words truncated %0b",
+                pay_frame, pay_word, pay_side.truncated, frames[pay_frame].pay_count,
+                frames[pay_frame].pay_truncated);
             errors++;
           end
           pay_open = 1'b0;
@@ -622,10 +626,10 @@ module tb_xgtc_parse #(
       // inputs for the next edge, and what the model will need of them
       if (finishing) begin
         rd_en = 1'b0;
-        pop = 1'b0;
+        pop   = 1'b0;
         if (fifo.size() != 0 || count != 0) begin
           if (drain_word < READ_WORDS) begin
-            rd_en = 1'b1;
+            rd_en   = 1'b1;
             rd_word = 4'(drain_word);
             drain_word++;
           end else begin
@@ -646,7 +650,7 @@ module tb_xgtc_parse #(
         int i;
         // the addressed flag rides on the expected unit that was just checked
         f = (unit_index == 0) ? unit_frame - 1 : unit_frame;
-        i = (unit_index == 0) ? frames[f].units - 1 : unit_index - 1;
+        i = (unit_index == 0) ? frames[f].unit_total - 1 : unit_index - 1;
         addressed_sampled = vector_mem[frames[f].unit_base+3*i][4];
         if (!frames[f].assigned && !addressed_sampled &&
             unit.data[48+:ONU_ID_BITS] == frames[f].onu_id) begin
@@ -685,7 +689,7 @@ module tb_xgtc_parse #(
     foreach (expect_read_valid[i]) expect_read_valid[i] = 1'b0;
     wait (frame_count > 0 && frames_sent == frame_count);
     repeat (50) @(negedge clk);
-    finishing = 1'b1;
+    finishing  = 1'b1;
     drain_word = 0;
     wait (fifo.size() == 0 && count == 0);
     repeat (10) @(negedge clk);
@@ -712,7 +716,8 @@ module tb_xgtc_parse #(
     $display("PLOAM kept %0d (errored %0d, cut %0d), dropped full %0d, pops on empty %0d",
              kept_count, errored_count, short_kept_count, dropped_count, empty_pop_count);
     $display("pops at a commit %0d (on empty %0d), cut words read %0d, unassigned ID drops %0d",
-             pop_commit_count, pop_commit_empty_count, cut_words_read, addressed_unassigned_dropped);
+             pop_commit_count, pop_commit_empty_count, cut_words_read,
+             addressed_unassigned_dropped);
 
     // every case of the plan must have been reached
     if (kept_count == 0 || errored_count == 0 || short_kept_count == 0 || dropped_count == 0 ||
