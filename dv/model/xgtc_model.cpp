@@ -1,0 +1,607 @@
+#include "xgtc_model.h"
+
+#include <algorithm>
+#include <sstream>
+#include <stdexcept>
+
+namespace hbl_model {
+namespace xgtc {
+
+namespace {
+
+uint32_t load_be32(const uint8_t* bytes) {
+  return (uint32_t(bytes[0]) << 24) | (uint32_t(bytes[1]) << 16) | (uint32_t(bytes[2]) << 8) | bytes[3];
+}
+
+uint64_t load_be64(const uint8_t* bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 8; ++i) value = (value << 8) | bytes[i];
+  return value;
+}
+
+void store_be32(uint8_t* bytes, uint32_t value) {
+  for (int i = 0; i < 4; ++i) bytes[i] = uint8_t(value >> (24 - 8 * i));
+}
+
+void store_be64(uint8_t* bytes, uint64_t value) {
+  for (int i = 0; i < 8; ++i) bytes[i] = uint8_t(value >> (56 - 8 * i));
+}
+
+uint64_t bits_of(uint64_t value, unsigned count) { return value & ((uint64_t(1) << count) - 1); }
+
+// a mask of `count` distinct bits below bit `width`
+uint64_t random_flips(std::mt19937_64& rng, unsigned count, unsigned width) {
+  uint64_t mask = 0;
+  while (unsigned(__builtin_popcountll(mask)) < count) mask |= uint64_t(1) << (rng() % width);
+  return mask;
+}
+
+unsigned random_flip_count(std::mt19937_64& rng, double rate, bool three) {
+  if (std::uniform_real_distribution<double>(0, 1)(rng) >= rate) return 0;
+  unsigned pick = unsigned(rng() % 5);
+  if (pick == 4 && three) return 3;
+  return pick < 2 ? 1 : 2;
+}
+
+}  // namespace
+
+// HEC
+
+uint32_t hec32_encode(uint32_t field) {
+  return uint32_t(hec_encode(bits_of(field, kShortFieldBits)));
+}
+
+HecResult hec32_decode(uint32_t structure) {
+  HecResult result = hec_decode(structure);
+  if (result.valid && (result.field >> kShortFieldBits) != 0) return HecResult{};
+  return result;
+}
+
+// fields
+
+uint32_t hlend_field(unsigned bwmap_len, unsigned ploam_count) {
+  return uint32_t(bits_of(bwmap_len, 11) << 8 | bits_of(ploam_count, 8));
+}
+
+uint64_t allocation_field(const Allocation& a) {
+  return bits_of(a.alloc_id, 14) << 37 | uint64_t(a.dbru) << 36 | uint64_t(a.ploamu) << 35 |
+         bits_of(a.start_time, 16) << 19 | bits_of(a.grant_size, 16) << 3 | uint64_t(a.fwi) << 2 |
+         bits_of(a.profile, 2);
+}
+
+Allocation allocation_of(uint64_t field) {
+  Allocation a;
+  a.alloc_id = uint32_t(bits_of(field >> 37, 14));
+  a.dbru = (field >> 36) & 1;
+  a.ploamu = (field >> 35) & 1;
+  a.start_time = uint32_t(bits_of(field >> 19, 16));
+  a.grant_size = uint32_t(bits_of(field >> 3, 16));
+  a.fwi = (field >> 2) & 1;
+  a.profile = unsigned(bits_of(field, 2));
+  return a;
+}
+
+uint64_t xgem_field(const XgemHeader& h) {
+  return bits_of(h.pli, 14) << 37 | bits_of(h.key_index, 2) << 35 | bits_of(h.port_id, 16) << 19 |
+         bits_of(h.options, 18) << 1 | uint64_t(h.lf);
+}
+
+XgemHeader xgem_header_of(uint64_t field) {
+  XgemHeader h;
+  h.pli = uint32_t(bits_of(field >> 37, 14));
+  h.key_index = unsigned(bits_of(field >> 35, 2));
+  h.port_id = uint32_t(bits_of(field >> 19, 16));
+  h.options = uint32_t(bits_of(field >> 1, 18));
+  h.lf = field & 1;
+  return h;
+}
+
+uint32_t us_header_field(uint32_t onu_id, uint32_t ind) { return uint32_t(bits_of(onu_id, 10) << 9 | bits_of(ind, 9)); }
+
+PloamMessage random_ploam(std::mt19937_64& rng, uint32_t onu_id) {
+  PloamMessage message;
+  for (uint8_t& byte : message) byte = uint8_t(rng());
+  message[0] = uint8_t((message[0] & 0xFC) | ((onu_id >> 8) & 3));
+  message[1] = uint8_t(onu_id);
+  return message;
+}
+
+uint32_t ploam_onu_id(const uint8_t* message) { return ((uint32_t(message[0]) << 8) | message[1]) & 0x3FF; }
+
+// frame builder
+
+uint32_t header_bytes(unsigned bwmap_len, unsigned ploam_count) {
+  return kHlendBytes + kAllocBytes * bwmap_len + kPloamBytes * ploam_count;
+}
+
+XgtcFrame build_frame(const XgtcFrameSpec& spec) {
+  if (spec.bwmap.size() > kMaxBwmapLen || spec.ploams.size() > kMaxPloamCount) {
+    throw std::invalid_argument("xgtc: header too long for HLend");
+  }
+  if (spec.remainder != 0 && spec.remainder != 4) throw std::invalid_argument("xgtc: remainder");
+  XgtcFrame frame;
+  frame.bytes.assign(kXgtcBytes, 0);
+  uint8_t* out = frame.bytes.data();
+
+  // header
+  const unsigned bwmap_len = unsigned(spec.bwmap.size());
+  const unsigned ploam_count = unsigned(spec.ploams.size());
+  store_be32(out, hec32_encode(hlend_field(bwmap_len, ploam_count)) ^ spec.hlend_flip);
+  uint32_t position = kHlendBytes;
+  for (const Allocation& allocation : spec.bwmap) {
+    store_be64(out + position, hec_encode(allocation_field(allocation)) ^ allocation.flip);
+    position += kAllocBytes;
+  }
+  for (const PloamMessage& message : spec.ploams) {
+    std::copy(message.begin(), message.end(), out + position);
+    position += kPloamBytes;
+  }
+  frame.payload_start = position;
+
+  // listed XGEM frames
+  for (const XgemSpec& xgem : spec.xgem) {
+    const uint32_t length = uint32_t(xgem.sdu.size());
+    if (length > kMaxPli) throw std::invalid_argument("xgtc: SDU above the largest PLI");
+    const uint32_t size = kXgemHeaderBytes + padded(length);
+    if (position + size > kXgtcBytes) throw std::invalid_argument("xgtc: XGEM frames overrun the payload");
+    PlacedXgem placed;
+    placed.offset = position;
+    placed.header = xgem.header;
+    placed.header.pli = length;
+    placed.flip = xgem.flip;
+    placed.pli_override = xgem.pli_override;
+    placed.sdu = xgem.sdu;
+    XgemHeader sent = placed.header;
+    if (xgem.pli_override >= 0) sent.pli = uint32_t(xgem.pli_override);
+    store_be64(out + position, hec_encode(xgem_field(sent)) ^ xgem.flip);
+    std::copy(xgem.sdu.begin(), xgem.sdu.end(), out + position + kXgemHeaderBytes);
+    for (uint32_t i = length; i < padded(length); ++i) out[position + kXgemHeaderBytes + i] = xgem.pad[i - length];
+    position += size;
+    frame.xgem.push_back(std::move(placed));
+  }
+
+  // idle frames up to the remainder
+  if (spec.fill == Fill::kIdle) {
+    if (position + spec.remainder > kXgtcBytes) throw std::invalid_argument("xgtc: no room for the remainder");
+    uint32_t space = kXgtcBytes - spec.remainder - position;
+    if (space == 4) throw std::invalid_argument("xgtc: 4 bytes left before the remainder");
+    while (space > 0) {
+      uint32_t size = std::min<uint32_t>(space, kXgemHeaderBytes + padded(kMaxPli));
+      if (space - size == 4) size -= 4;
+      PlacedXgem placed;
+      placed.offset = position;
+      placed.header.pli = std::min(size - kXgemHeaderBytes, kMaxPli);
+      placed.header.port_id = kPortIdle;
+      placed.sdu.assign(placed.header.pli, 0);
+      placed.filler = true;
+      store_be64(out + position, hec_encode(xgem_field(placed.header)));
+      position += size;
+      space -= size;
+      frame.xgem.push_back(std::move(placed));
+    }
+  }
+  return frame;
+}
+
+// random content
+
+XgtcFrameSpec random_frame(std::mt19937_64& rng, const RandomOptions& options) {
+  XgtcFrameSpec spec;
+  auto below = [&rng](uint64_t bound) { return bound ? rng() % bound : 0; };
+  auto chance = [&rng](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+
+  const unsigned allocs = unsigned(below(options.max_allocs + 1));
+  for (unsigned i = 0; i < allocs; ++i) {
+    Allocation a;
+    unsigned kind = unsigned(below(10));
+    if (kind < 5 && !options.alloc_ids.empty()) {
+      a.alloc_id = options.alloc_ids[below(options.alloc_ids.size())];
+    } else if (kind < 6) {
+      a.alloc_id = 1023;  // broadcast
+    } else {
+      a.alloc_id = uint32_t(below(1u << 14));
+    }
+    a.dbru = rng() & 1;
+    a.ploamu = below(8) == 0;
+    a.start_time = chance(0.25) && i > 0 ? kStartTimeChain : uint32_t(below(38880));
+    a.grant_size = uint32_t(below(4000));
+    a.fwi = below(16) == 0;
+    a.profile = unsigned(below(4));
+    a.flip = random_flips(rng, random_flip_count(rng, options.header_flip_rate, options.three_flips), 64);
+    spec.bwmap.push_back(a);
+  }
+
+  const unsigned ploams = unsigned(below(options.max_ploams + 1));
+  for (unsigned i = 0; i < ploams; ++i) {
+    unsigned kind = unsigned(below(5));
+    uint32_t onu_id = kind < 2 ? options.onu_id : kind == 2 ? kOnuIdBroadcast : uint32_t(below(1023));
+    spec.ploams.push_back(random_ploam(rng, onu_id));
+  }
+  spec.hlend_flip = uint32_t(random_flips(rng, random_flip_count(rng, options.header_flip_rate / 4, options.three_flips), 32));
+
+  spec.remainder = chance(0.5) ? 4 : 0;
+  uint32_t space = kXgtcBytes - header_bytes(allocs, ploams) - spec.remainder;
+  const unsigned frames = unsigned(below(options.max_frames + 1));
+  unsigned minimum_run = 0;
+  for (unsigned i = 0; i < frames; ++i) {
+    if (minimum_run == 0 && chance(options.minimum_run_rate)) minimum_run = 5 + unsigned(below(40));
+    XgemSpec xgem;
+    uint32_t length;
+    if (minimum_run) {
+      --minimum_run;
+      length = uint32_t(below(5));
+    } else {
+      length = uint32_t(below(options.max_sdu + 1));
+    }
+    const uint32_t size = kXgemHeaderBytes + padded(length);
+    if (size > space || space - size == 4) break;
+    space -= size;
+    unsigned kind = unsigned(below(20));
+    if (kind < 12 && !options.port_ids.empty()) {
+      xgem.header.port_id = options.port_ids[below(options.port_ids.size())];
+    } else if (kind < 14) {
+      xgem.header.port_id = kPortIdle;
+    } else {
+      xgem.header.port_id = uint32_t(below(0xFFFF));
+    }
+    xgem.header.key_index = unsigned(below(4));
+    xgem.header.options = uint32_t(below(1u << 18));
+    xgem.header.lf = below(4) != 0;
+    xgem.sdu.resize(length);
+    for (uint8_t& byte : xgem.sdu) byte = uint8_t(rng());
+    if (options.random_padding) {
+      for (uint8_t& byte : xgem.pad) byte = uint8_t(rng());
+    }
+    xgem.flip = random_flips(rng, random_flip_count(rng, options.header_flip_rate, options.three_flips), 64);
+    spec.xgem.push_back(std::move(xgem));
+  }
+  return spec;
+}
+
+// the PHY frame
+
+const TxFrame& add_xgtc_frame(LineStream& line, const FrameSpec& spec, const std::vector<uint8_t>& xgtc) {
+  if (xgtc.size() != kXgtcBytes) throw std::invalid_argument("xgtc: frame size");
+
+  // the data the generator is about to draw, as it draws it
+  std::mt19937_64 probe = line.rng();
+  std::vector<uint8_t> drawn(kPayloadBytes);
+  for (uint64_t i = 0; i < kPayloadBytes; i += 8) {
+    uint64_t value = probe();
+    for (uint64_t j = 0; j < 8 && i + j < kPayloadBytes; ++j) drawn[i + j] = uint8_t(value >> (8 * j));
+  }
+
+  FrameSpec full = spec;
+  full.errors.clear();
+  for (unsigned cw = 0; cw < kCodewords; ++cw) {
+    uint8_t wanted[kRsN], random[kRsN];
+    std::copy_n(&xgtc[uint64_t(cw) * kRsK], kRsK, wanted);
+    std::copy_n(&drawn[uint64_t(cw) * kRsK], kRsK, random);
+    rs_encode(wanted, wanted + kRsK);
+    rs_encode(random, random + kRsK);
+    for (unsigned i = 0; i < kRsN; ++i) {
+      if (wanted[i] != random[i]) full.errors.push_back({cw, i, uint8_t(wanted[i] ^ random[i])});
+    }
+  }
+  full.errors.insert(full.errors.end(), spec.errors.begin(), spec.errors.end());
+
+  const TxFrame& frame = line.add_frame(full);
+  if (frame.payload != drawn) throw std::logic_error("xgtc: the PHY generator drew other data than expected");
+  return frame;
+}
+
+// what the PHY delivers
+
+bool DeliveredFrame::errored(uint32_t first, uint32_t count) const {
+  if (count == 0) return false;
+  const uint32_t last = first + count - 1;
+  for (uint32_t cw = first / kRsK; cw <= last / kRsK && cw < uncorrectable.size(); ++cw) {
+    if (uncorrectable[cw]) return true;
+  }
+  return false;
+}
+
+DeliveredFrame clean_delivery(const std::vector<uint8_t>& xgtc, uint64_t sfc) {
+  DeliveredFrame frame;
+  frame.sfc = sfc;
+  frame.bytes = xgtc;
+  frame.uncorrectable.assign(kCodewords, 0);
+  return frame;
+}
+
+std::vector<DeliveredFrame> take_frames(std::deque<PredictedCodeword>& codewords) {
+  std::vector<DeliveredFrame> frames;
+  for (;;) {
+    size_t count = 0;
+    for (size_t i = 0; i < codewords.size() && codewords[i].final; ++i) {
+      if (codewords[i].last) {
+        count = i + 1;
+        break;
+      }
+    }
+    if (count == 0) break;
+    DeliveredFrame frame;
+    frame.sfc = codewords.front().sfc;
+    for (size_t i = 0; i < count; ++i) {
+      const PredictedCodeword& codeword = codewords[i];
+      if (codeword.cw_index != i) throw std::logic_error("xgtc: delivered codewords out of order");
+      frame.bytes.insert(frame.bytes.end(), codeword.delivered.begin(), codeword.delivered.end());
+      frame.uncorrectable.push_back(codeword.rs.uncorrectable);
+    }
+    frame.truncated = codewords[count - 1].truncated;
+    codewords.erase(codewords.begin(), codewords.begin() + long(count));
+    frames.push_back(std::move(frame));
+  }
+  return frames;
+}
+
+bool BeatCollector::beat(uint64_t data, bool last, const PredictedBeat& user) {
+  if (user.sof) {
+    frame_ = DeliveredFrame{};
+    frame_.sfc = user.sfc;
+    open_ = true;
+  }
+  if (!open_) throw std::logic_error("xgtc: beat outside a frame");
+  for (int i = 0; i < width_ / 8; ++i) frame_.bytes.push_back(uint8_t(data >> (width_ - 8 - 8 * i)));
+  if (user.cw_index == frame_.uncorrectable.size()) frame_.uncorrectable.push_back(user.uncorrectable);
+  if (!last) return false;
+  frame_.truncated = user.truncated;
+  open_ = false;
+  return true;
+}
+
+// prediction
+
+std::array<uint32_t, 14> PloamRx::window_words() const {
+  std::array<uint32_t, 14> words{};
+  for (unsigned i = 0; i < 12; ++i) words[i] = load_be32(&bytes[4 * i]);
+  words[12] = uint32_t(errored) << 31 | uint32_t((sfc >> 32) & 0x7FFFF);
+  words[13] = uint32_t(sfc);
+  return words;
+}
+
+std::vector<XgemBeat> XgemRx::beats(int width, bool zero_pli_beat) const {
+  const unsigned lanes = unsigned(width / 8);
+  const uint32_t full = (1u << lanes) - 1;
+  std::vector<XgemBeat> out;
+  if (payload.empty()) {
+    if (truncated || zero_pli_beat) out.push_back({0, 0, true});
+    return out;
+  }
+  for (size_t first = 0; first < payload.size(); first += lanes) {
+    const unsigned count = unsigned(std::min<size_t>(lanes, payload.size() - first));
+    XgemBeat beat{0, 0, first + lanes >= payload.size()};
+    for (unsigned i = 0; i < lanes; ++i) beat.data = (beat.data << 8) | (i < count ? payload[first + i] : 0);
+    beat.keep = full & ~((1u << (lanes - count)) - 1);
+    out.push_back(beat);
+  }
+  return out;
+}
+
+EventCounts& EventCounts::operator+=(const EventCounts& o) {
+  frame_ok += o.frame_ok;
+  hlend_corrected += o.hlend_corrected;
+  hlend_fail += o.hlend_fail;
+  ploam_received += o.ploam_received;
+  ploam_errored += o.ploam_errored;
+  ploam_dropped_full += o.ploam_dropped_full;
+  frame_delivered += o.frame_delivered;
+  frame_errored += o.frame_errored;
+  frame_idle += o.frame_idle;
+  frame_other_port += o.frame_other_port;
+  hdr_corrected += o.hdr_corrected;
+  loss_hec += o.loss_hec;
+  loss_errored += o.loss_errored;
+  loss_pli += o.loss_pli;
+  return *this;
+}
+
+bool EventCounts::operator==(const EventCounts& o) const { return describe() == o.describe(); }
+
+std::string EventCounts::describe() const {
+  std::ostringstream out;
+  out << "frame_ok " << frame_ok << " hlend_corrected " << hlend_corrected << " hlend_fail " << hlend_fail
+      << " ploam_received " << ploam_received << " ploam_errored " << ploam_errored << " ploam_dropped_full "
+      << ploam_dropped_full << " frame_delivered " << frame_delivered << " frame_errored " << frame_errored
+      << " frame_idle " << frame_idle << " frame_other_port " << frame_other_port << " hdr_corrected "
+      << hdr_corrected << " loss_hec " << loss_hec << " loss_errored " << loss_errored << " loss_pli " << loss_pli;
+  return out.str();
+}
+
+const PortEntry* OnuPredictor::lookup(uint32_t port_id) const {
+  for (const PortEntry& entry : config_.ports) {
+    if (entry.valid && entry.port_id == port_id) return &entry;
+  }
+  return nullptr;
+}
+
+void OnuPredictor::ploam_pop() {
+  if (!fifo_.empty()) fifo_.pop_front();
+}
+
+FramePrediction OnuPredictor::frame(const DeliveredFrame& delivered) {
+  FramePrediction out;
+  out.sfc = delivered.sfc;
+  out.received_bytes = uint32_t(delivered.bytes.size());
+  if (delivered.bytes.size() > kXgtcBytes || delivered.bytes.size() % kRsK != 0 ||
+      delivered.uncorrectable.size() != delivered.bytes.size() / kRsK ||
+      (!delivered.truncated && delivered.bytes.size() != kXgtcBytes) || delivered.bytes.empty()) {
+    throw std::invalid_argument("xgtc: delivered frame is not whole codewords");
+  }
+
+  const HecResult hlend = hec32_decode(load_be32(delivered.bytes.data()));
+  if (!hlend.valid) {
+    out.events.hlend_fail = 1;
+    totals_ += out.events;
+    return out;
+  }
+  out.accepted = true;
+  out.events.frame_ok = 1;
+  out.events.hlend_corrected = hlend.flipped ? 1 : 0;
+  out.bwmap_len = unsigned(hlend.field >> 8) & kMaxBwmapLen;
+  out.ploam_count = unsigned(hlend.field) & kMaxPloamCount;
+  out.payload_start = header_bytes(out.bwmap_len, out.ploam_count);
+  header(delivered, out);
+  payload(delivered, out);
+  totals_ += out.events;
+  return out;
+}
+
+// Units up to the cut. A truncated frame is cut at a codeword boundary, a
+// multiple of 8 bytes, and units start 4 bytes off it, so the cut always
+// falls inside a unit, which becomes the closing one.
+void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out) {
+  const uint32_t cut = uint32_t(delivered.bytes.size());
+  const uint8_t* bytes = delivered.bytes.data();
+
+  for (unsigned i = 0; i < out.bwmap_len; ++i) {
+    const uint32_t start = kHlendBytes + kAllocBytes * i;
+    if (start >= cut) return;
+    if (start + kAllocBytes > cut) {
+      out.units.push_back({UnitKind::kAlloc, true, true, true, 0});
+      return;
+    }
+    out.units.push_back({UnitKind::kAlloc, true, true, delivered.errored(start, kAllocBytes), load_be64(bytes + start)});
+  }
+
+  for (unsigned m = 0; m < out.ploam_count; ++m) {
+    const uint32_t start = header_bytes(out.bwmap_len, m);
+    if (start >= cut) return;
+    PloamRx message;
+    message.sfc = delivered.sfc;
+    message.received_bytes = std::min<uint32_t>(kPloamBytes, cut - start);
+    std::copy_n(bytes + start, message.received_bytes, message.bytes.begin());
+    for (unsigned k = 0; k < kPloamUnits; ++k) {
+      const uint32_t unit = start + 8 * k;
+      if (unit + 8 > cut) {
+        out.units.push_back({UnitKind::kPloam, k == 0, true, true, 0});
+        message.cut = true;
+        message.errored = true;
+        break;
+      }
+      const bool errored = delivered.errored(unit, 8);
+      out.units.push_back({UnitKind::kPloam, k == 0, k + 1 == kPloamUnits, errored, load_be64(bytes + unit)});
+      message.errored = message.errored || errored;
+    }
+
+    const uint32_t onu_id = ploam_onu_id(message.bytes.data());
+    const bool addressed = onu_id == kOnuIdBroadcast || (config_.onu_id_valid && onu_id == config_.onu_id);
+    if (addressed && !(message.cut && !config_.keep_cut_ploam)) {
+      if (fifo_.size() >= config_.ploam_depth) {
+        message.dropped_full = true;
+        ++out.events.ploam_dropped_full;
+      } else {
+        message.kept = true;
+        ++out.events.ploam_received;
+        if (message.errored) ++out.events.ploam_errored;
+        fifo_.push_back(message);
+      }
+      out.ploams.push_back(message);
+    }
+    if (message.cut) return;
+  }
+}
+
+void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out) {
+  const uint32_t cut = uint32_t(delivered.bytes.size());
+  const uint8_t* bytes = delivered.bytes.data();
+  uint32_t position = out.payload_start;
+
+  // a header cut by truncation is never decoded
+  while (kXgtcBytes - position >= kXgemHeaderBytes && position + kXgemHeaderBytes <= cut) {
+    if (delivered.errored(position, kXgemHeaderBytes)) {
+      out.loss = Loss::kErrored;
+      ++out.events.loss_errored;
+      break;
+    }
+    const HecResult decoded = hec_decode(load_be64(bytes + position));
+    if (!decoded.valid) {
+      out.loss = Loss::kHec;
+      ++out.events.loss_hec;
+      break;
+    }
+    if (decoded.flipped) ++out.events.hdr_corrected;
+    const XgemHeader header = xgem_header_of(decoded.field);
+    const uint32_t size = kXgemHeaderBytes + padded(header.pli);
+    if (size > kXgtcBytes - position) {
+      out.loss = Loss::kPli;
+      ++out.events.loss_pli;
+      break;
+    }
+
+    const PortEntry* entry = header.port_id == kPortIdle ? nullptr : lookup(header.port_id);
+    if (header.port_id == kPortIdle) {
+      ++out.events.frame_idle;
+    } else if (!entry) {
+      ++out.events.frame_other_port;
+    } else {
+      XgemRx xgem;
+      xgem.header = header;
+      xgem.omci = entry->omci;
+      xgem.sfc = delivered.sfc;
+      xgem.hdr_word = position / 4;
+      const uint32_t first = position + kXgemHeaderBytes;
+      const uint32_t available = std::min(header.pli, cut - first);
+      xgem.payload.assign(bytes + first, bytes + first + available);
+      xgem.truncated = available < header.pli;
+      xgem.errored = xgem.truncated || delivered.errored(first, available);
+      ++out.events.frame_delivered;
+      if (xgem.errored) ++out.events.frame_errored;
+      out.xgem.push_back(std::move(xgem));
+    }
+    position += size;
+  }
+  if (out.loss != Loss::kNone) out.loss_word = position / 4;
+}
+
+// what the OLT meant
+
+Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuConfig& config) {
+  Intended result;
+  const unsigned hlend_flips = unsigned(__builtin_popcount(spec.hlend_flip));
+  if (hlend_flips > 3) throw std::invalid_argument("intended: more than three HLend flips");
+  if (hlend_flips == 3) {
+    result.events.hlend_fail = 1;
+    return result;
+  }
+  result.events.frame_ok = 1;
+  result.events.hlend_corrected = hlend_flips ? 1 : 0;
+
+  for (const PloamMessage& message : spec.ploams) {
+    uint32_t onu_id = ploam_onu_id(message.data());
+    if (onu_id == kOnuIdBroadcast || (config.onu_id_valid && onu_id == config.onu_id)) ++result.events.ploam_received;
+  }
+
+  for (const PlacedXgem& xgem : frame.xgem) {
+    const unsigned flips = unsigned(__builtin_popcountll(xgem.flip));
+    if (flips > 3) throw std::invalid_argument("intended: more than three header flips");
+    if (flips == 3) {
+      ++result.events.loss_hec;
+      break;
+    }
+    if (flips) ++result.events.hdr_corrected;
+    if (xgem.pli_override >= 0) {
+      if (xgem.offset + kXgemHeaderBytes + padded(uint32_t(xgem.pli_override)) > kXgtcBytes) {
+        ++result.events.loss_pli;
+        break;
+      }
+      if (uint32_t(xgem.pli_override) != xgem.header.pli) throw std::invalid_argument("intended: wrong PLI inside the payload");
+    }
+    if (xgem.header.port_id == kPortIdle) {
+      ++result.events.frame_idle;
+      continue;
+    }
+    bool enabled = false;
+    for (const PortEntry& entry : config.ports) enabled = enabled || (entry.valid && entry.port_id == xgem.header.port_id);
+    if (!enabled) {
+      ++result.events.frame_other_port;
+      continue;
+    }
+    ++result.events.frame_delivered;
+    result.delivered.push_back(&xgem);
+  }
+  return result;
+}
+
+}  // namespace xgtc
+}  // namespace hbl_model

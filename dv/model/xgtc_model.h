@@ -1,0 +1,284 @@
+#ifndef HBL_DV_MODEL_XGTC_MODEL_H
+#define HBL_DV_MODEL_XGTC_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hbl_model.h"
+
+namespace hbl_model {
+namespace xgtc {
+
+// frame constants
+
+constexpr uint32_t kXgtcBytes = uint32_t(kPayloadBytes);
+constexpr uint32_t kXgtcWords = kXgtcBytes / 4;
+constexpr unsigned kHlendBytes = 4;
+constexpr unsigned kAllocBytes = 8;
+constexpr unsigned kPloamBytes = 48;
+constexpr unsigned kPloamUnits = kPloamBytes / 8;
+constexpr unsigned kXgemHeaderBytes = 8;
+constexpr unsigned kMaxBwmapLen = 2047;
+constexpr unsigned kMaxPloamCount = 255;
+constexpr uint32_t kMaxPli = 16383;
+constexpr uint32_t kOnuIdBroadcast = 0x3FF;
+constexpr uint32_t kStartTimeChain = 0xFFFF;
+constexpr uint32_t kPortIdle = 0xFFFF;
+constexpr uint32_t kShortFieldBits = 19;
+
+inline uint32_t padded(uint32_t bytes) { return (bytes + 3) & ~uint32_t(3); }
+
+// HEC of the 32-bit structures (HLend, upstream header): the 64-bit code
+// with its 32 leading bits zero. A correction that lands in those bits is a
+// decoding failure.
+uint32_t hec32_encode(uint32_t field);
+HecResult hec32_decode(uint32_t structure);
+
+// fields, most significant first, without the HEC
+
+struct Allocation {
+  uint32_t alloc_id = 0;
+  bool dbru = false;
+  bool ploamu = false;
+  uint32_t start_time = 0;
+  uint32_t grant_size = 0;
+  bool fwi = false;
+  unsigned profile = 0;
+  uint64_t flip = 0;  // XORed onto the sent structure
+};
+
+struct XgemHeader {
+  uint32_t pli = 0;
+  unsigned key_index = 0;
+  uint32_t port_id = 0;
+  uint32_t options = 0;
+  bool lf = true;
+};
+
+uint32_t hlend_field(unsigned bwmap_len, unsigned ploam_count);
+uint64_t allocation_field(const Allocation& allocation);
+Allocation allocation_of(uint64_t field);
+uint64_t xgem_field(const XgemHeader& header);
+XgemHeader xgem_header_of(uint64_t field);
+uint32_t us_header_field(uint32_t onu_id, uint32_t ind);
+
+using PloamMessage = std::array<uint8_t, kPloamBytes>;
+// ONU-ID in the low 10 bits of the first two bytes, the rest random
+PloamMessage random_ploam(std::mt19937_64& rng, uint32_t onu_id);
+uint32_t ploam_onu_id(const uint8_t* message);
+
+// OLT side: the XGTC frame
+
+struct XgemSpec {
+  XgemHeader header;            // header.pli is replaced by the SDU length
+  std::vector<uint8_t> sdu;     // placed in full, padded to a word
+  int pli_override = -1;        // sent PLI when not negative (bad PLI tests)
+  uint64_t flip = 0;            // XORed onto the sent header
+  std::array<uint8_t, 3> pad{}; // padding bytes, zeros as sent by an OLT
+};
+
+enum class Fill { kIdle, kZeros };
+
+struct XgtcFrameSpec {
+  std::vector<Allocation> bwmap;
+  std::vector<PloamMessage> ploams;
+  uint32_t hlend_flip = 0;
+  std::vector<XgemSpec> xgem;
+  // after the listed frames: idle XGEM frames, then `remainder` zero bytes
+  // (0 or 4); or zeros to the end
+  Fill fill = Fill::kIdle;
+  uint32_t remainder = 0;
+};
+
+struct PlacedXgem {
+  uint32_t offset = 0;  // byte of the header in the XGTC frame
+  XgemHeader header;    // as intended, pli = SDU length
+  uint64_t flip = 0;
+  int pli_override = -1;
+  std::vector<uint8_t> sdu;
+  bool filler = false;
+};
+
+struct XgtcFrame {
+  std::vector<uint8_t> bytes;  // kXgtcBytes
+  uint32_t payload_start = 0;
+  std::vector<PlacedXgem> xgem;
+};
+
+uint32_t header_bytes(unsigned bwmap_len, unsigned ploam_count);
+XgtcFrame build_frame(const XgtcFrameSpec& spec);
+
+// random content
+
+struct RandomOptions {
+  uint32_t onu_id = 1;
+  std::vector<uint32_t> alloc_ids;  // this ONU's
+  std::vector<uint32_t> port_ids;   // this ONU's enabled ports
+  unsigned max_allocs = 40;
+  unsigned max_ploams = 4;
+  unsigned max_frames = 200;        // listed XGEM frames, idle fill after
+  unsigned max_sdu = 2000;
+  double header_flip_rate = 0.05;   // per structure: 1, 2 or 3 flips
+  bool three_flips = true;          // headers with three flips (lose delineation)
+  double minimum_run_rate = 0.1;    // a run of back-to-back 0- to 4-byte frames
+  bool random_padding = false;      // nonzero padding, which the receiver must drop all the same
+};
+
+XgtcFrameSpec random_frame(std::mt19937_64& rng, const RandomOptions& options);
+
+// The XGTC frame as the data of the 627 codewords of one PHY frame. The PHY
+// generator fills its frames with random data, so the difference is sent as
+// symbol errors in every codeword, ahead of the errors of `spec`, which act
+// on the frame as line errors would.
+const TxFrame& add_xgtc_frame(LineStream& line, const FrameSpec& spec, const std::vector<uint8_t>& xgtc);
+
+// ONU side: what the PHY delivers
+
+struct DeliveredFrame {
+  uint64_t sfc = 0;
+  std::vector<uint8_t> bytes;       // whole codewords, kRsK bytes each
+  std::vector<uint8_t> uncorrectable;  // per delivered codeword
+  bool truncated = false;
+  bool errored(uint32_t first, uint32_t count) const;  // any byte from an uncorrectable codeword
+};
+
+// an error-free delivery of a built frame
+DeliveredFrame clean_delivery(const std::vector<uint8_t>& xgtc, uint64_t sfc);
+// takes the frames the PHY predictor has finished, front first
+std::vector<DeliveredFrame> take_frames(std::deque<PredictedCodeword>& codewords);
+
+// the same from the PHY's port, one beat at a time
+class BeatCollector {
+ public:
+  explicit BeatCollector(int width) : width_(width) {}
+  // returns true when the beat ended a frame, then frame() holds it
+  bool beat(uint64_t data, bool last, const PredictedBeat& user);
+  const DeliveredFrame& frame() const { return frame_; }
+
+ private:
+  int width_;
+  DeliveredFrame frame_;
+  bool open_ = false;
+};
+
+// ONU side: the prediction
+
+struct PortEntry {
+  bool valid = false;
+  uint32_t port_id = 0;
+  bool omci = false;
+};
+
+struct OnuConfig {
+  uint32_t onu_id = 0;
+  bool onu_id_valid = false;
+  std::vector<PortEntry> ports;
+  unsigned ploam_depth = 8;
+  bool keep_cut_ploam = true;   // a PLOAM message cut by truncation is kept with errored set
+  bool zero_pli_beat = true;    // a PLI 0 frame of an enabled port leaves one beat with TKEEP 0
+};
+
+enum class UnitKind { kAlloc, kPloam };
+
+struct Unit {
+  UnitKind kind;
+  bool first, last, errored;
+  uint64_t data;
+};
+
+struct PloamRx {
+  PloamMessage bytes{};
+  uint32_t received_bytes = kPloamBytes;  // fewer when cut
+  bool errored = false;
+  bool cut = false;
+  uint64_t sfc = 0;
+  bool kept = false;
+  bool dropped_full = false;
+  // the 14 words of the receive window: message words, errored and SFC
+  std::array<uint32_t, 14> window_words() const;
+};
+
+struct XgemBeat {
+  uint64_t data;
+  uint32_t keep;  // bit W/8 - 1 is the first byte, bits 0 to W/8 - 1 used
+  bool last;
+};
+
+struct XgemRx {
+  XgemHeader header;
+  bool omci = false;
+  bool errored = false;
+  uint64_t sfc = 0;
+  uint32_t hdr_word = 0;
+  std::vector<uint8_t> payload;  // PLI bytes, or those before the cut
+  bool truncated = false;
+  std::vector<XgemBeat> beats(int width, bool zero_pli_beat) const;
+};
+
+enum class Loss { kNone, kHec, kErrored, kPli };
+
+struct EventCounts {
+  uint64_t frame_ok = 0, hlend_corrected = 0, hlend_fail = 0;
+  uint64_t ploam_received = 0, ploam_errored = 0, ploam_dropped_full = 0;
+  uint64_t frame_delivered = 0, frame_errored = 0, frame_idle = 0, frame_other_port = 0;
+  uint64_t hdr_corrected = 0, loss_hec = 0, loss_errored = 0, loss_pli = 0;
+  EventCounts& operator+=(const EventCounts& other);
+  bool operator==(const EventCounts& other) const;
+  std::string describe() const;
+};
+
+struct FramePrediction {
+  bool accepted = false;
+  uint64_t sfc = 0;
+  unsigned bwmap_len = 0, ploam_count = 0;
+  uint32_t payload_start = 0;
+  uint32_t received_bytes = 0;  // delivered bytes of the XGTC frame
+  std::vector<Unit> units;
+  std::vector<PloamRx> ploams;  // addressed to this ONU, kept or dropped
+  std::vector<XgemRx> xgem;     // delivered on the XGEM stream
+  Loss loss = Loss::kNone;
+  uint32_t loss_word = 0;       // word of the header that lost delineation
+  EventCounts events;
+};
+
+class OnuPredictor {
+ public:
+  explicit OnuPredictor(const OnuConfig& config) : config_(config) {}
+  OnuConfig& config() { return config_; }
+
+  FramePrediction frame(const DeliveredFrame& delivered);
+
+  // the receive FIFO as software sees it
+  unsigned ploam_count() const { return unsigned(fifo_.size()); }
+  const PloamRx* ploam_head() const { return fifo_.empty() ? nullptr : &fifo_.front(); }
+  void ploam_pop();
+
+  const EventCounts& totals() const { return totals_; }
+
+ private:
+  const PortEntry* lookup(uint32_t port_id) const;
+  void header(const DeliveredFrame& delivered, FramePrediction& out);
+  void payload(const DeliveredFrame& delivered, FramePrediction& out);
+
+  OnuConfig config_;
+  std::deque<PloamRx> fifo_;
+  EventCounts totals_;
+};
+
+// what the OLT meant: for a frame built from `frame` and delivered without
+// line errors, the XGEM frames that reach the stream and the counts, worked
+// out from the flips it sent rather than by decoding
+struct Intended {
+  std::vector<const PlacedXgem*> delivered;
+  EventCounts events;
+};
+Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuConfig& config);
+
+}  // namespace xgtc
+}  // namespace hbl_model
+
+#endif
