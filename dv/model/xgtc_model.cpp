@@ -27,6 +27,13 @@ void store_be64(uint8_t* bytes, uint64_t value) {
   for (int i = 0; i < 8; ++i) bytes[i] = uint8_t(value >> (56 - 8 * i));
 }
 
+// the bytes of a unit before the cut, zeros after it
+uint64_t cut_unit(const uint8_t* bytes, uint32_t start, uint32_t cut) {
+  uint64_t value = 0;
+  for (uint32_t i = 0; i < 8; ++i) value = (value << 8) | (start + i < cut ? bytes[start + i] : 0);
+  return value;
+}
+
 uint64_t bits_of(uint64_t value, unsigned count) { return value & ((uint64_t(1) << count) - 1); }
 
 // a mask of `count` distinct bits below bit `width`
@@ -429,8 +436,9 @@ FramePrediction OnuPredictor::frame(const DeliveredFrame& delivered) {
     throw std::invalid_argument("xgtc: delivered frame is not whole codewords");
   }
 
+  // an HLend from an uncorrectable codeword can decode to wrong lengths
   const HecResult hlend = hec32_decode(load_be32(delivered.bytes.data()));
-  if (!hlend.valid) {
+  if (!hlend.valid || delivered.uncorrectable[0]) {
     out.events.hlend_fail = 1;
     totals_ += out.events;
     return out;
@@ -449,7 +457,8 @@ FramePrediction OnuPredictor::frame(const DeliveredFrame& delivered) {
 
 // Units up to the cut. A truncated frame is cut at a codeword boundary, a
 // multiple of 8 bytes, and units start 4 bytes off it, so the cut always
-// falls inside a unit, which becomes the closing one.
+// falls inside a unit. That unit closes the frame with its first word and a
+// second word of 0.
 void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out) {
   const uint32_t cut = uint32_t(delivered.bytes.size());
   const uint8_t* bytes = delivered.bytes.data();
@@ -458,7 +467,7 @@ void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out)
     const uint32_t start = kHlendBytes + kAllocBytes * i;
     if (start >= cut) return;
     if (start + kAllocBytes > cut) {
-      out.units.push_back({UnitKind::kAlloc, true, true, true, 0});
+      out.units.push_back({UnitKind::kAlloc, true, true, true, cut_unit(bytes, start, cut)});
       return;
     }
     out.units.push_back({UnitKind::kAlloc, true, true, delivered.errored(start, kAllocBytes), load_be64(bytes + start)});
@@ -474,7 +483,7 @@ void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out)
     for (unsigned k = 0; k < kPloamUnits; ++k) {
       const uint32_t unit = start + 8 * k;
       if (unit + 8 > cut) {
-        out.units.push_back({UnitKind::kPloam, k == 0, true, true, 0});
+        out.units.push_back({UnitKind::kPloam, k == 0, true, true, cut_unit(bytes, unit, cut)});
         message.cut = true;
         message.errored = true;
         break;

@@ -264,6 +264,97 @@ void check_random(std::mt19937_64& rng) {
         "random: mix too narrow: " + sum.describe());
 }
 
+// random uncorrectable codewords and truncation, against the sender's view
+
+void check_random_errors(std::mt19937_64& rng) {
+  OnuConfig config = default_config();
+  config.ploam_depth = 100000;
+  OnuPredictor predictor(config);
+  RandomOptions options = default_options();
+  options.header_flip_rate = 0.01;
+  unsigned truncated_open = 0, errored_frames = 0, lost_errored = 0;
+  for (unsigned n = 0; n < 400; ++n) {
+    const std::string tag = "random errors " + std::to_string(n) + ": ";
+    XgtcFrameSpec spec = random_frame(rng, options);
+    XgtcFrame frame = build_frame(spec);
+    DeliveredFrame delivered = clean_delivery(frame.bytes, n);
+    const unsigned flagged = unsigned(rng() % 4);
+    for (unsigned i = 0; i < flagged; ++i) delivered.uncorrectable[n % 10 == 0 ? 0 : 1 + rng() % (kCodewords - 1)] = 1;
+    if (rng() % 3 == 0) {
+      const unsigned kept = 1 + unsigned(rng() % (kCodewords - 1));
+      delivered.bytes.resize(kept * kRsK);
+      delivered.uncorrectable.resize(kept);
+      delivered.truncated = true;
+    }
+    const uint32_t cut = uint32_t(delivered.bytes.size());
+    auto bad = [&](uint32_t first, uint32_t count) {
+      for (uint32_t i = first; i < first + count; ++i) {
+        if (delivered.uncorrectable[i / kRsK]) return true;
+      }
+      return false;
+    };
+    FramePrediction got = predictor.frame(delivered);
+
+    if (__builtin_popcount(spec.hlend_flip) == 3 || delivered.uncorrectable[0]) {
+      check(!got.accepted && got.events.hlend_fail == 1, tag + "frame kept");
+      continue;
+    }
+    check(got.accepted, tag + "frame dropped");
+
+    // PLOAM messages addressed here, in order, with their marks
+    size_t next = 0;
+    for (size_t m = 0; m < spec.ploams.size(); ++m) {
+      const uint32_t start = header_bytes(unsigned(spec.bwmap.size()), unsigned(m));
+      if (start >= cut) break;
+      const uint32_t arrived = std::min<uint32_t>(kPloamBytes, cut - start);
+      const uint32_t onu_id = ploam_onu_id(spec.ploams[m].data());
+      if (onu_id != kOnuIdBroadcast && onu_id != config.onu_id) continue;
+      const bool errored = arrived < kPloamBytes || bad(start, arrived);
+      check(next < got.ploams.size() && got.ploams[next].errored == errored &&
+                std::equal(got.ploams[next].bytes.begin(), got.ploams[next].bytes.begin() + arrived,
+                           spec.ploams[m].begin()),
+            tag + "PLOAM message " + std::to_string(m));
+      ++next;
+    }
+    check(next == got.ploams.size(), tag + "PLOAM count");
+
+    // XGEM frames
+    size_t index = 0;
+    Loss loss = Loss::kNone;
+    for (const PlacedXgem& x : frame.xgem) {
+      if (x.offset + kXgemHeaderBytes > cut) break;
+      if (bad(x.offset, kXgemHeaderBytes)) {
+        loss = Loss::kErrored;
+        break;
+      }
+      if (__builtin_popcountll(x.flip) == 3) {
+        loss = Loss::kHec;
+        break;
+      }
+      bool enabled = false;
+      for (const PortEntry& entry : config.ports) enabled = enabled || (entry.valid && entry.port_id == x.header.port_id);
+      if (x.header.port_id == kPortIdle || !enabled) continue;
+      const uint32_t first = x.offset + kXgemHeaderBytes;
+      const uint32_t arrived = std::min(x.header.pli, cut - first);
+      const bool truncated = arrived < x.header.pli;
+      const bool errored = truncated || bad(first, arrived);
+      truncated_open += truncated;
+      errored_frames += errored;
+      const bool same = index < got.xgem.size() && same_header(got.xgem[index].header, x.header) &&
+                        got.xgem[index].errored == errored && got.xgem[index].truncated == truncated &&
+                        got.xgem[index].payload.size() == arrived &&
+                        std::equal(got.xgem[index].payload.begin(), got.xgem[index].payload.end(), x.sdu.begin());
+      check(same, tag + "XGEM frame " + std::to_string(index));
+      ++index;
+    }
+    lost_errored += loss == Loss::kErrored;
+    check(index == got.xgem.size() && got.loss == loss, tag + "delivered count or loss");
+  }
+  check(truncated_open > 5 && errored_frames > 40 && lost_errored > 10,
+        "random errors: too few cases " + std::to_string(truncated_open) + " " + std::to_string(errored_frames) + " " +
+            std::to_string(lost_errored));
+}
+
 // directed cases
 
 XgemSpec xgem_frame(uint32_t port_id, uint32_t length, std::mt19937_64& rng) {
@@ -383,19 +474,35 @@ void check_headers(std::mt19937_64& rng) {
 void check_uncorrectable(std::mt19937_64& rng) {
   OnuConfig config = default_config();
   XgtcFrameSpec spec;
+  spec.bwmap.resize(30);
   for (unsigned i = 0; i < 2; ++i) spec.ploams.push_back(random_ploam(rng, config.onu_id));
   for (unsigned i = 0; i < 60; ++i) spec.xgem.push_back(xgem_frame(0x1001, 100, rng));
   XgtcFrame frame = build_frame(spec);
 
-  // codeword 0 holds PLOAM message 0 (bytes 4 to 51) and the first bytes of message 1
+  // codeword 0 holds the HLend, which then cannot be trusted even as a codeword
   {
     OnuPredictor predictor(config);
     DeliveredFrame delivered = clean_delivery(frame.bytes, 5);
     delivered.uncorrectable[0] = 1;
     FramePrediction got = predictor.frame(delivered);
-    check(got.ploams.size() == 2 && got.ploams[0].errored && got.ploams[1].errored && got.events.ploam_errored == 2,
+    check(!got.accepted && got.events.hlend_fail == 1 && got.units.empty() && got.ploams.empty() && got.xgem.empty(),
+          "uncorrectable: codeword 0 did not drop the frame");
+  }
+
+  // codeword 1 holds allocations 26 to 29, both PLOAM messages (bytes 244 to
+  // 339) and the first XGEM header
+  {
+    OnuPredictor predictor(config);
+    DeliveredFrame delivered = clean_delivery(frame.bytes, 5);
+    delivered.uncorrectable[1] = 1;
+    FramePrediction got = predictor.frame(delivered);
+    check(got.ploams.size() == 2 && got.ploams[0].errored && got.ploams[1].errored && got.events.ploam_errored == 2 &&
+              got.events.ploam_received == 2,
           "uncorrectable: PLOAM errored marks");
-    check(got.events.loss_errored == 1 && got.xgem.empty(), "uncorrectable: header in codeword 0 kept delineation");
+    bool marks = got.units.size() == 30 + 12;
+    for (size_t i = 0; marks && i < got.units.size(); ++i) marks = got.units[i].errored == (i >= 26);
+    check(marks, "uncorrectable: unit errored marks");
+    check(got.events.loss_errored == 1 && got.xgem.empty(), "uncorrectable: header in codeword 1 kept delineation");
   }
 
   // the codeword that holds a header ends delineation there, even though it decodes
@@ -496,12 +603,19 @@ void check_truncation(std::mt19937_64& rng) {
     check(got.accepted, tag + "dropped");
     if (cut < header) {
       check(!got.units.empty() && got.units.back().last && got.units.back().errored, tag + "no closing unit");
+      uint64_t first_word = 0;
+      for (uint32_t i = cut - 4; i < cut; ++i) first_word = (first_word << 8) | frame.bytes[i];
+      check(!got.units.empty() && got.units.back().data == first_word << 32, tag + "closing unit data");
       const unsigned whole = (cut - 4) / 8;
       check(got.units.size() == whole + 1, tag + "unit count");
       check(got.xgem.empty() && got.events.frame_delivered == 0, tag + "payload from a cut header");
       if (cut > header_bytes(20, 0)) {
         const PloamRx& last = got.ploams.back();
-        check(last.cut && last.errored && last.kept && last.received_bytes == cut - header_bytes(20, unsigned(got.ploams.size() - 1)),
+        const uint32_t start = header_bytes(20, unsigned(got.ploams.size() - 1));
+        bool zeros = true;
+        for (uint32_t i = cut - start; i < kPloamBytes; ++i) zeros = zeros && last.bytes[i] == 0;
+        check(last.cut && last.errored && last.kept && last.received_bytes == cut - start && zeros &&
+                  std::equal(last.bytes.begin(), last.bytes.begin() + (cut - start), frame.bytes.begin() + start),
               tag + "cut PLOAM message");
       }
       continue;
@@ -590,7 +704,22 @@ void check_phy(int width, std::mt19937_64& rng) {
   while (!serdes.exhausted()) phy.push(serdes.next(cycle++));
   phy.finish();
 
+  // the same frames collected beat by beat, as a harness sees the PHY's port
+  std::vector<DeliveredFrame> collected;
+  BeatCollector collector(width);
+  for (const PredictedCodeword& codeword : phy.codewords()) {
+    for (unsigned word = 0; word < kRsK * 8 / unsigned(width); ++word) {
+      const PredictedBeat beat = beat_of(codeword, word, width);
+      if (collector.beat(beat.data, beat.last, beat)) collected.push_back(collector.frame());
+    }
+  }
   std::vector<DeliveredFrame> delivered = take_frames(phy.codewords());
+  bool same = collected.size() == delivered.size();
+  for (size_t i = 0; same && i < delivered.size(); ++i) {
+    same = collected[i].sfc == delivered[i].sfc && collected[i].bytes == delivered[i].bytes &&
+           collected[i].uncorrectable == delivered[i].uncorrectable && collected[i].truncated == delivered[i].truncated;
+  }
+  check(same, tag + "frames collected from beats differ from the codewords");
   check(delivered.size() == count - 1, tag + "delivered frames " + std::to_string(delivered.size()));
   if (delivered.size() != count - 1) return;
 
@@ -711,6 +840,7 @@ int main(int argc, char** argv) {
   check_hec32(rng);
   check_builder(rng);
   check_random(rng);
+  check_random_errors(rng);
   check_hlend(rng);
   check_headers(rng);
   check_uncorrectable(rng);
