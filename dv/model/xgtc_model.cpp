@@ -563,6 +563,125 @@ void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out
   if (out.loss != Loss::kNone) out.loss_word = position / 4;
 }
 
+// registers
+
+std::array<uint64_t, 21> counter_registers(const EventCounts& c) {
+  return {c.frame_ok,        c.hlend_corrected, c.hlend_fail,       0, 0, 0, 0, 0, 0, 0,
+          c.ploam_received,  c.ploam_errored,   c.ploam_dropped_full, c.frame_delivered, c.frame_errored,
+          c.frame_idle,      c.frame_other_port, c.hdr_corrected,   c.loss_hec,         c.loss_errored,
+          c.loss_pli};
+}
+
+uint32_t irq_bits(const EventCounts& c) {
+  return uint32_t(c.hlend_fail > 0) << 0 | uint32_t(c.ploam_received > 0) << 1 | uint32_t(c.ploam_errored > 0) << 2 |
+         uint32_t(c.ploam_dropped_full > 0) << 3 | uint32_t(c.loss_hec + c.loss_errored + c.loss_pli > 0) << 9 |
+         uint32_t(c.frame_errored > 0) << 10;
+}
+
+// XGEM stream scoreboard
+
+bool XgemUser::operator==(const XgemUser& o) const {
+  return port_id == o.port_id && key_index == o.key_index && options == o.options && lf == o.lf && omci == o.omci &&
+         errored == o.errored && sfc == o.sfc && hdr_word == o.hdr_word;
+}
+
+std::string XgemUser::describe() const {
+  std::ostringstream out;
+  out << std::hex << "port_id 0x" << port_id << " key_index " << key_index << " options 0x" << options << " lf "
+      << lf << " omci " << omci << " errored " << errored << " sfc 0x" << sfc << std::dec << " hdr_word " << hdr_word;
+  return out.str();
+}
+
+XgemUser user_of(const XgemRx& frame) {
+  XgemUser user;
+  user.port_id = frame.header.port_id;
+  user.key_index = frame.header.key_index;
+  user.options = frame.header.options;
+  user.lf = frame.header.lf;
+  user.omci = frame.omci;
+  user.errored = frame.errored;
+  user.sfc = frame.sfc;
+  user.hdr_word = frame.hdr_word;
+  return user;
+}
+
+void XgemStreamChecker::expect(const FramePrediction& frame) {
+  for (const XgemRx& xgem : frame.xgem) {
+    if (xgem.payload.empty() && !xgem.truncated && !zero_pli_beat_) continue;
+    expected_.push_back(xgem);
+  }
+}
+
+void XgemStreamChecker::fail(const std::string& what) {
+  if (errors_.size() < 20) errors_.push_back("xgem stream: " + what);
+}
+
+void XgemStreamChecker::beat(uint64_t data, uint32_t keep, bool last, const XgemUser& user) {
+  packet_.push_back({data, keep, user});
+  if (!last) return;
+  compare(packet_);
+  packet_.clear();
+}
+
+void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
+  const unsigned lanes = unsigned(width_ / 8);
+  const uint32_t full = (1u << lanes) - 1;
+  const std::string at = "frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(packet[0].user.hdr_word) + "): ";
+  ++checked_;
+  if (expected_.empty()) {
+    fail(at + "no frame expected, got " + packet[0].user.describe());
+    return;
+  }
+  const XgemRx want = expected_.front();
+  expected_.pop_front();
+  const XgemUser user = user_of(want);
+  for (const Beat& beat : packet) {
+    if (!(beat.user == user)) {
+      fail(at + "TUSER " + beat.user.describe() + ", expected " + user.describe());
+      break;
+    }
+  }
+
+  // kept bytes in order: each beat keeps a leading run, and after a beat
+  // that is not full only empty ones follow
+  std::vector<uint8_t> bytes;
+  bool ended = false;
+  for (size_t i = 0; i < packet.size(); ++i) {
+    const uint32_t keep = packet[i].keep & full;
+    const bool leading = keep == 0 || ((keep + (keep & (~keep + 1))) & full) == 0;
+    if (!leading || (ended && keep != 0)) {
+      fail(at + "TKEEP " + std::to_string(keep) + " on beat " + std::to_string(i));
+      return;
+    }
+    ended = ended || keep != full;
+    for (unsigned lane = 0; lane < lanes; ++lane) {
+      if (keep >> (lanes - 1 - lane) & 1) bytes.push_back(uint8_t(packet[i].data >> (width_ - 8 - 8 * int(lane))));
+    }
+  }
+  if (bytes != want.payload) {
+    fail(at + "payload of " + std::to_string(bytes.size()) + " bytes differs from the " +
+         std::to_string(want.payload.size()) + " expected");
+    return;
+  }
+
+  // whole frames leave exactly the predicted beats
+  if (!want.truncated) {
+    const std::vector<XgemBeat> beats = want.beats(width_, zero_pli_beat_);
+    bool same = beats.size() == packet.size();
+    for (size_t i = 0; same && i < beats.size(); ++i) same = (packet[i].keep & full) == beats[i].keep;
+    if (!same) fail(at + std::to_string(packet.size()) + " beats, expected " + std::to_string(beats.size()));
+  } else if (packet.size() > (want.payload.size() + lanes - 1) / lanes + 1) {
+    fail(at + "truncated frame has " + std::to_string(packet.size()) + " beats");
+  }
+}
+
+void XgemStreamChecker::finish() {
+  if (!packet_.empty()) fail("stream ended inside a frame");
+  if (!expected_.empty()) {
+    fail(std::to_string(expected_.size()) + " expected frames not delivered, first " + user_of(expected_.front()).describe());
+  }
+}
+
 // what the OLT meant
 
 Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuConfig& config) {

@@ -269,6 +269,58 @@ class OnuPredictor {
   EventCounts totals_;
 };
 
+// counter values in register order (FRAMES_ACCEPTED at 0x300 to
+// XGEM_LOSS_PLI at 0x350); the bandwidth map's counters stay 0 until it is
+// built
+std::array<uint64_t, 21> counter_registers(const EventCounts& counts);
+// IRQ_STATUS bits that the counts raise
+uint32_t irq_bits(const EventCounts& counts);
+
+// Scoreboard of the XGEM stream against the predicted frames. A truncated
+// frame must carry every byte that arrived, and may end on a beat with TKEEP
+// 0. Bytes whose TKEEP bit is 0 are not compared.
+
+struct XgemUser {
+  uint32_t port_id = 0;
+  unsigned key_index = 0;
+  uint32_t options = 0;
+  bool lf = false, omci = false, errored = false;
+  uint64_t sfc = 0;
+  uint32_t hdr_word = 0;
+  bool operator==(const XgemUser& other) const;
+  std::string describe() const;
+};
+
+XgemUser user_of(const XgemRx& frame);
+
+class XgemStreamChecker {
+ public:
+  XgemStreamChecker(int width, bool zero_pli_beat) : width_(width), zero_pli_beat_(zero_pli_beat) {}
+  void expect(const FramePrediction& frame);
+  void beat(uint64_t data, uint32_t keep, bool last, const XgemUser& user);
+  // call when the stimulus has ended and the stream is idle
+  void finish();
+  const std::vector<std::string>& errors() const { return errors_; }
+  uint64_t frames_checked() const { return checked_; }
+  size_t pending() const { return expected_.size(); }
+
+ private:
+  struct Beat {
+    uint64_t data;
+    uint32_t keep;
+    XgemUser user;
+  };
+  void fail(const std::string& what);
+  void compare(const std::vector<Beat>& packet);
+
+  int width_;
+  bool zero_pli_beat_;
+  std::deque<XgemRx> expected_;
+  std::vector<Beat> packet_;
+  std::vector<std::string> errors_;
+  uint64_t checked_ = 0;
+};
+
 // what the OLT meant: for a frame built from `frame` and delivered without
 // line errors, the XGEM frames that reach the stream and the counts, worked
 // out from the flips it sent rather than by decoding

@@ -664,6 +664,62 @@ void check_beats() {
   }
 }
 
+// the stream scoreboard accepts the predicted beats and catches changed ones
+
+void check_stream(std::mt19937_64& rng) {
+  OnuConfig config = default_config();
+  FramePrediction got;
+  // a cut that falls inside a payload
+  for (unsigned attempt = 0; attempt < 100 && (got.xgem.empty() || got.xgem.back().payload.empty() ||
+                                               !got.xgem.back().truncated); ++attempt) {
+    XgtcFrameSpec spec;
+    for (unsigned i = 0; i < 200; ++i) spec.xgem.push_back(xgem_frame(i % 2 ? 0x1001 : 0x1002, uint32_t(rng() % 70), rng));
+    XgtcFrame frame = build_frame(spec);
+    OnuPredictor predictor(config);
+    DeliveredFrame delivered = clean_delivery(frame.bytes, 11);
+    delivered.bytes.resize(40 * kRsK);
+    delivered.uncorrectable.resize(40);
+    delivered.truncated = true;
+    got = predictor.frame(delivered);
+  }
+  check(!got.xgem.empty() && got.xgem.back().truncated && !got.xgem.back().payload.empty(),
+        "stream: no truncated frame to check");
+
+  for (int width : {32, 64}) {
+    for (unsigned change = 0; change < 7; ++change) {
+      XgemStreamChecker checker(width, true);
+      checker.expect(got);
+      const size_t victim = 3 + rng() % 10;
+      size_t sent = 0;
+      for (size_t k = 0; k < got.xgem.size(); ++k) {
+        if (change == 5 && k == victim) continue;  // a frame goes missing
+        XgemUser user = user_of(got.xgem[k]);
+        if (change == 3 && k == victim) user.hdr_word ^= 1;
+        std::vector<XgemBeat> beats = got.xgem[k].beats(width, true);
+        if (k == victim && change == 1) beats.front().data ^= uint64_t(1) << (width - 1);
+        if (k == victim && change == 2) beats.back().keep = beats.back().keep ? 0 : 1;
+        if (k + 1 == got.xgem.size() && change == 4) {
+          beats.back().last = false;
+          beats.push_back({0, 0, true});  // a truncated frame may end on an empty beat
+        }
+        for (XgemBeat& beat : beats) {
+          // bytes outside TKEEP are not compared
+          if (change == 6) beat.data |= (beat.keep & 1) ? 0 : 0xFF;
+          checker.beat(beat.data, beat.keep, beat.last, user);
+        }
+        ++sent;
+      }
+      checker.finish();
+      const bool caught = !checker.errors().empty();
+      const bool should = change >= 1 && change <= 3 ? got.xgem[victim].payload.size() > 0 || change == 3
+                                                      : change == 5;
+      if (change == 2 && got.xgem[victim].payload.empty()) continue;
+      check(caught == should, "stream W=" + std::to_string(width) + ": change " + std::to_string(change) +
+                                  (caught ? " flagged: " + checker.errors().front() : " not flagged"));
+    }
+  }
+}
+
 // through the PHY model: a lead frame for sync, clean frames, a frame with
 // uncorrectable codewords and correctable ones, and a frame truncated by
 // signal loss
@@ -847,6 +903,7 @@ int main(int argc, char** argv) {
   check_ploam(rng);
   check_truncation(rng);
   check_beats();
+  check_stream(rng);
   for (int width : {32, 64}) check_phy(width, rng);
   std::printf("xgtc_selftest: %d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
