@@ -664,6 +664,26 @@ void check_beats() {
   }
 }
 
+// table lookup, counter registers and interrupt bits
+
+void check_registers(std::mt19937_64& rng) {
+  OnuConfig config = default_config();
+  config.ports = {{false, 0x0042, false}, {true, 0x0042, true}, {true, 0x0042, false}};
+  OnuPredictor predictor(config);
+  XgtcFrameSpec spec;
+  spec.xgem.push_back(xgem_frame(0x0042, 9, rng));
+  spec.xgem.push_back(xgem_frame(0x0043, 9, rng));
+  spec.xgem.push_back(xgem_frame(0x0042, 9, rng));
+  spec.xgem.back().flip = flips(rng, 3);
+  XgtcFrame frame = build_frame(spec);
+  FramePrediction got = predictor.frame(clean_delivery(frame.bytes, 3));
+  check(got.xgem.size() == 1 && got.xgem[0].omci, "registers: the lowest valid entry decides");
+  const auto counters = counter_registers(predictor.totals());
+  check(counters[0] == 1 && counters[13] == 1 && counters[16] == 1 && counters[18] == 1 && counters[15] == 0,
+        "registers: counter order");
+  check(irq_bits(predictor.totals()) == (1u << 9), "registers: interrupt bits");
+}
+
 // the stream scoreboard accepts the predicted beats and catches changed ones
 
 void check_stream(std::mt19937_64& rng) {
@@ -720,9 +740,9 @@ void check_stream(std::mt19937_64& rng) {
   }
 }
 
-// through the PHY model: a lead frame for sync, clean frames, a frame with
-// uncorrectable codewords and correctable ones, and a frame truncated by
-// signal loss
+// through the PHY model with random bit errors: a lead frame for sync, clean
+// frames, a frame with uncorrectable codewords and correctable ones, and a
+// frame truncated by signal loss
 
 void check_phy(int width, std::mt19937_64& rng) {
   const std::string tag = "phy W=" + std::to_string(width) + ": ";
@@ -752,6 +772,7 @@ void check_phy(int width, std::mt19937_64& rng) {
 
   Serdes serdes(line, width, unsigned(rng() % unsigned(width)), rng());
   Predictor phy(width);
+  serdes.set_bit_error_rate(2e-5);
   serdes.start();
   // the signal goes in frame 4, 100 codewords and a bit in
   const uint64_t loss_bit = line.frames()[4].line_bit + kPsbdBits + 100 * kCodewordBits + 77;
@@ -903,6 +924,7 @@ int main(int argc, char** argv) {
   check_ploam(rng);
   check_truncation(rng);
   check_beats();
+  check_registers(rng);
   check_stream(rng);
   for (int width : {32, 64}) check_phy(width, rng);
   std::printf("xgtc_selftest: %d checks, %d failures\n", checks, failures);
