@@ -372,12 +372,13 @@ std::vector<XgemBeat> XgemRx::beats(int width, bool zero_pli_beat) const {
   const uint32_t full = (1u << lanes) - 1;
   std::vector<XgemBeat> out;
   if (payload.empty()) {
-    if (truncated || zero_pli_beat) out.push_back({0, 0, true});
+    if (truncated || zero_pli_beat) out.push_back({0, 0, true, truncated});
     return out;
   }
   for (size_t first = 0; first < payload.size(); first += lanes) {
     const unsigned count = unsigned(std::min<size_t>(lanes, payload.size() - first));
-    XgemBeat beat{0, 0, first + lanes >= payload.size()};
+    const bool last = first + lanes >= payload.size();
+    XgemBeat beat{0, 0, last, errored_by(uint32_t(first + count)) || (truncated && last)};
     for (unsigned i = 0; i < lanes; ++i) beat.data = (beat.data << 8) | (i < count ? payload[first + i] : 0);
     beat.keep = full & ~((1u << (lanes - count)) - 1);
     out.push_back(beat);
@@ -553,7 +554,13 @@ void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out
       const uint32_t available = std::min(header.pli, cut - first);
       xgem.payload.assign(bytes + first, bytes + first + available);
       xgem.truncated = available < header.pli;
-      xgem.errored = xgem.truncated || delivered.errored(first, available);
+      for (uint32_t cw = first / kRsK; available && cw <= (first + available - 1) / kRsK; ++cw) {
+        if (delivered.uncorrectable[cw]) {
+          xgem.first_errored = std::max(cw * kRsK, first) - first;
+          break;
+        }
+      }
+      xgem.errored = xgem.truncated || xgem.errored_by(available);
       ++out.events.frame_delivered;
       if (xgem.errored) ++out.events.frame_errored;
       out.xgem.push_back(std::move(xgem));
@@ -634,13 +641,6 @@ void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
   }
   const XgemRx want = expected_.front();
   expected_.pop_front();
-  const XgemUser user = user_of(want);
-  for (const Beat& beat : packet) {
-    if (!(beat.user == user)) {
-      fail(at + "TUSER " + beat.user.describe() + ", expected " + user.describe());
-      break;
-    }
-  }
 
   // kept bytes in order: each beat keeps a leading run, and after a beat
   // that is not full only empty ones follow
@@ -657,6 +657,14 @@ void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
     for (unsigned lane = 0; lane < lanes; ++lane) {
       if (keep >> (lanes - 1 - lane) & 1) bytes.push_back(uint8_t(packet[i].data >> (width_ - 8 - 8 * int(lane))));
     }
+
+    // TUSER, with errored as far as this beat
+    XgemUser user = user_of(want);
+    user.errored = want.errored_by(uint32_t(bytes.size())) || (want.truncated && i + 1 == packet.size());
+    if (!(packet[i].user == user)) {
+      fail(at + "TUSER on beat " + std::to_string(i) + ": " + packet[i].user.describe() + ", expected " + user.describe());
+      return;
+    }
   }
   if (bytes != want.payload) {
     fail(at + "payload of " + std::to_string(bytes.size()) + " bytes differs from the " +
@@ -664,7 +672,8 @@ void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
     return;
   }
 
-  // whole frames leave exactly the predicted beats
+  // whole frames leave exactly the predicted beats, and a truncated one at
+  // most one beat more
   if (!want.truncated) {
     const std::vector<XgemBeat> beats = want.beats(width_, zero_pli_beat_);
     bool same = beats.size() == packet.size();

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <climits>
 #include <deque>
 #include <random>
 #include <string>
@@ -202,10 +203,14 @@ struct PloamRx {
   std::array<uint32_t, 14> window_words() const;
 };
 
+// TUSER.errored rises on the beat that holds the first byte from an
+// uncorrectable codeword and stays set to the frame's last beat, which of a
+// truncated frame always has it
 struct XgemBeat {
   uint64_t data;
   uint32_t keep;  // bit W/8 - 1 is the first byte, bits 0 to W/8 - 1 used
   bool last;
+  bool errored;
 };
 
 struct XgemRx {
@@ -216,6 +221,8 @@ struct XgemRx {
   uint32_t hdr_word = 0;
   std::vector<uint8_t> payload;  // PLI bytes, or those before the cut
   bool truncated = false;
+  uint32_t first_errored = UINT32_MAX;  // payload byte from an uncorrectable codeword
+  bool errored_by(uint32_t bytes) const { return first_errored < bytes; }
   std::vector<XgemBeat> beats(int width, bool zero_pli_beat) const;
 };
 

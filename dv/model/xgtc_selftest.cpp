@@ -693,10 +693,14 @@ void check_stream(std::mt19937_64& rng) {
   for (unsigned attempt = 0; attempt < 100 && (got.xgem.empty() || got.xgem.back().payload.empty() ||
                                                !got.xgem.back().truncated); ++attempt) {
     XgtcFrameSpec spec;
-    for (unsigned i = 0; i < 200; ++i) spec.xgem.push_back(xgem_frame(i % 2 ? 0x1001 : 0x1002, uint32_t(rng() % 70), rng));
+    for (unsigned i = 0; i < 201; ++i) {
+      spec.xgem.push_back(xgem_frame(i % 2 ? 0x1001 : 0x1002, i == 40 ? 1000 : uint32_t(rng() % 70), rng));
+    }
     XgtcFrame frame = build_frame(spec);
     OnuPredictor predictor(config);
     DeliveredFrame delivered = clean_delivery(frame.bytes, 11);
+    // one codeword inside the long frame, so its errored mark rises mid-frame
+    delivered.uncorrectable[(frame.xgem[40].offset + 8 + 500) / kRsK] = 1;
     delivered.bytes.resize(40 * kRsK);
     delivered.uncorrectable.resize(40);
     delivered.truncated = true;
@@ -704,8 +708,20 @@ void check_stream(std::mt19937_64& rng) {
   }
   check(!got.xgem.empty() && got.xgem.back().truncated && !got.xgem.back().payload.empty(),
         "stream: no truncated frame to check");
+  bool rising = false;
+  for (const XgemRx& x : got.xgem) rising = rising || (x.first_errored > 64 && x.first_errored < x.payload.size());
+  check(rising, "stream: no frame whose errored mark rises mid-frame");
 
   for (int width : {32, 64}) {
+    for (const XgemRx& x : got.xgem) {
+      if (x.truncated || x.first_errored >= x.payload.size()) continue;
+      std::vector<XgemBeat> beats = x.beats(width, true);
+      size_t first = 0;
+      while (first < beats.size() && !beats[first].errored) ++first;
+      bool held = true;
+      for (size_t i = first; i < beats.size(); ++i) held = held && beats[i].errored;
+      check(first == x.first_errored / unsigned(width / 8) && held, "stream: errored mark of the beats");
+    }
     for (unsigned change = 0; change < 7; ++change) {
       XgemStreamChecker checker(width, true);
       checker.expect(got);
@@ -720,11 +736,13 @@ void check_stream(std::mt19937_64& rng) {
         if (k == victim && change == 2) beats.back().keep = beats.back().keep ? 0 : 1;
         if (k + 1 == got.xgem.size() && change == 4) {
           beats.back().last = false;
-          beats.push_back({0, 0, true});  // a truncated frame may end on an empty beat
+          beats.back().errored = got.xgem[k].errored_by(uint32_t(got.xgem[k].payload.size()));
+          beats.push_back({0, 0, true, true});  // a truncated frame may end on an empty beat
         }
         for (XgemBeat& beat : beats) {
           // bytes outside TKEEP are not compared
           if (change == 6) beat.data |= (beat.keep & 1) ? 0 : 0xFF;
+          user.errored = beat.errored;
           checker.beat(beat.data, beat.keep, beat.last, user);
         }
         ++sent;
