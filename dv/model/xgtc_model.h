@@ -2,8 +2,8 @@
 #define HBL_DV_MODEL_XGTC_MODEL_H
 
 #include <array>
-#include <cstdint>
 #include <climits>
+#include <cstdint>
 #include <deque>
 #include <random>
 #include <string>
