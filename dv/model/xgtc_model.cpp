@@ -416,11 +416,16 @@ std::string EventCounts::describe() const {
   return out.str();
 }
 
-const PortEntry* OnuPredictor::lookup(uint32_t port_id) const {
-  for (const PortEntry& entry : config_.ports) {
-    if (entry.valid && entry.port_id == port_id) return &entry;
+bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci) {
+  bool found = false;
+  omci = false;
+  if (port_id == kPortIdle) return false;
+  for (const PortEntry& entry : config.ports) {
+    if (!entry.valid || entry.port_id != port_id) continue;
+    if (!found || config.omci_any_match) omci = omci || entry.omci;
+    found = true;
   }
-  return nullptr;
+  return found;
 }
 
 void OnuPredictor::ploam_pop() {
@@ -539,15 +544,16 @@ void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out
       break;
     }
 
-    const PortEntry* entry = header.port_id == kPortIdle ? nullptr : lookup(header.port_id);
+    bool omci = false;
+    const bool enabled = port_lookup(config_, header.port_id, omci);
     if (header.port_id == kPortIdle) {
       ++out.events.frame_idle;
-    } else if (!entry) {
+    } else if (!enabled) {
       ++out.events.frame_other_port;
     } else {
       XgemRx xgem;
       xgem.header = header;
-      xgem.omci = entry->omci;
+      xgem.omci = omci;
       xgem.sfc = delivered.sfc;
       xgem.hdr_word = position / 4;
       const uint32_t first = position + kXgemHeaderBytes;
@@ -655,7 +661,13 @@ void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
     }
     ended = ended || keep != full;
     for (unsigned lane = 0; lane < lanes; ++lane) {
-      if (keep >> (lanes - 1 - lane) & 1) bytes.push_back(uint8_t(packet[i].data >> (width_ - 8 - 8 * int(lane))));
+      const uint8_t byte = uint8_t(packet[i].data >> (width_ - 8 - 8 * int(lane)));
+      if (keep >> (lanes - 1 - lane) & 1) {
+        bytes.push_back(byte);
+      } else if (byte != 0) {
+        fail(at + "byte " + std::to_string(lane) + " of beat " + std::to_string(i) + " is not kept and not 0");
+        return;
+      }
     }
 
     // TUSER, with errored as far as this beat
@@ -728,9 +740,8 @@ Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuCo
       ++result.events.frame_idle;
       continue;
     }
-    bool enabled = false;
-    for (const PortEntry& entry : config.ports) enabled = enabled || (entry.valid && entry.port_id == xgem.header.port_id);
-    if (!enabled) {
+    bool omci = false;
+    if (!port_lookup(config, xgem.header.port_id, omci)) {
       ++result.events.frame_other_port;
       continue;
     }

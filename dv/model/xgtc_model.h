@@ -181,7 +181,13 @@ struct OnuConfig {
   unsigned ploam_depth = 8;
   bool keep_cut_ploam = true;   // a PLOAM message cut by truncation is kept with errored set
   bool zero_pli_beat = true;    // a PLI 0 frame of an enabled port leaves one beat with TKEEP 0
+  // several valid entries of one Port-ID: OMCI when any has it, or else
+  // from the entry with the lowest index
+  bool omci_any_match = true;
 };
+
+// whether a valid entry holds the Port-ID, and its OMCI mark
+bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci);
 
 enum class UnitKind { kAlloc, kPloam };
 
@@ -267,7 +273,6 @@ class OnuPredictor {
   const EventCounts& totals() const { return totals_; }
 
  private:
-  const PortEntry* lookup(uint32_t port_id) const;
   void header(const DeliveredFrame& delivered, FramePrediction& out);
   void payload(const DeliveredFrame& delivered, FramePrediction& out);
 

@@ -231,12 +231,7 @@ void compare_intended(const FramePrediction& got, const XgtcFrame& frame, const 
     const XgemRx& rx = got.xgem[i];
     const PlacedXgem& tx = *want.delivered[i];
     bool omci = false;
-    for (const PortEntry& entry : config.ports) {
-      if (entry.valid && entry.port_id == tx.header.port_id) {
-        omci = entry.omci;
-        break;
-      }
-    }
+    for (const PortEntry& entry : config.ports) omci = omci || (entry.valid && entry.port_id == tx.header.port_id && entry.omci);
     check(same_header(rx.header, tx.header) && rx.payload == tx.sdu && rx.hdr_word == tx.offset / 4 && !rx.errored &&
               !rx.truncated && rx.omci == omci && rx.sfc == got.sfc,
           tag + "XGEM frame " + std::to_string(i));
@@ -668,18 +663,24 @@ void check_beats() {
 
 void check_registers(std::mt19937_64& rng) {
   OnuConfig config = default_config();
-  config.ports = {{false, 0x0042, false}, {true, 0x0042, true}, {true, 0x0042, false}};
-  OnuPredictor predictor(config);
+  config.ports = {{true, 0xFFFF, false}, {false, 0x0042, true}, {true, 0x0042, false}, {true, 0x0042, true}};
   XgtcFrameSpec spec;
   spec.xgem.push_back(xgem_frame(0x0042, 9, rng));
   spec.xgem.push_back(xgem_frame(0x0043, 9, rng));
+  spec.xgem.push_back(xgem_frame(0xFFFF, 9, rng));
   spec.xgem.push_back(xgem_frame(0x0042, 9, rng));
   spec.xgem.back().flip = flips(rng, 3);
   XgtcFrame frame = build_frame(spec);
-  FramePrediction got = predictor.frame(clean_delivery(frame.bytes, 3));
-  check(got.xgem.size() == 1 && got.xgem[0].omci, "registers: the lowest valid entry decides");
+  config.omci_any_match = false;
+  OnuPredictor lowest(config);
+  FramePrediction got = lowest.frame(clean_delivery(frame.bytes, 3));
+  check(got.xgem.size() == 1 && !got.xgem[0].omci, "registers: the lowest valid entry decides");
+  config.omci_any_match = true;
+  OnuPredictor predictor(config);
+  got = predictor.frame(clean_delivery(frame.bytes, 3));
+  check(got.xgem.size() == 1 && got.xgem[0].omci && got.events.frame_idle == 1, "registers: OMCI from any entry");
   const auto counters = counter_registers(predictor.totals());
-  check(counters[0] == 1 && counters[13] == 1 && counters[16] == 1 && counters[18] == 1 && counters[15] == 0,
+  check(counters[0] == 1 && counters[13] == 1 && counters[16] == 1 && counters[18] == 1 && counters[15] == 1,
         "registers: counter order");
   check(irq_bits(predictor.totals()) == (1u << 9), "registers: interrupt bits");
 }
@@ -749,8 +750,11 @@ void check_stream(std::mt19937_64& rng) {
       }
       checker.finish();
       const bool caught = !checker.errors().empty();
+      // change 6 sets bytes outside TKEEP, which must be 0
+      bool partial = false;
+      for (const XgemRx& x : got.xgem) partial = partial || x.payload.size() % unsigned(width / 8) != 0 || x.payload.empty();
       const bool should = change >= 1 && change <= 3 ? got.xgem[victim].payload.size() > 0 || change == 3
-                                                      : change == 5;
+                                                      : change == 5 || (change == 6 && partial);
       if (change == 2 && got.xgem[victim].payload.empty()) continue;
       check(caught == should, "stream W=" + std::to_string(width) + ": change " + std::to_string(change) +
                                   (caught ? " flagged: " + checker.errors().front() : " not flagged"));
