@@ -1705,3 +1705,891 @@ Software header
 
 ``sw/hbl_onu_phy_regs.h`` gives the offsets, field masks and shifts of this
 map for C.
+
+Subsystem hbl_onu
+-----------------
+
+``hbl_onu`` joins ``hbl_onu_phy`` to the framing sublayer ``hbl_xgtc``. The
+PHY's delivered XGTC frame feeds the framing sublayer, which parses the
+header, keeps this ONU's PLOAM messages for software and delivers the XGEM
+frames of enabled ports on an AXI4-Stream master. Upstream, the framing
+sublayer will turn this ONU's allocations into the PHY's grant descriptors
+and build the XGTC burst of every issued grant. ``hbl_onu_phy`` keeps its own
+ports and can still be used alone.
+
+The bandwidth map unit, the upstream framer, the PLOAMu transmit FIFO and
+XGEM transmit are not yet built, and their behaviour is specified when they
+are. Until then ``hbl_xgtc`` passes no grant to the PHY, sends no payload,
+holds ``sdu_req_valid`` and ``s_sdu_tready`` at 0 and ignores
+``dying_gasp``. Their registers exist and hold what software writes.
+
+``hbl_onu`` and ``hbl_xgtc`` take the PHY's ``Cfg`` parameter and three type
+parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``Cfg``
+     - ``hbl_pkg::HBL_CFG_XGSPON_W64``
+     - build configuration
+   * - ``xgem_tuser_t``
+     - ``hbl_xgtc_pkg::hbl_xgem_tuser_t``
+     - TUSER of the XGEM stream
+   * - ``sdu_req_t``
+     - ``hbl_xgtc_pkg::hbl_sdu_req_t``
+     - SDU source request
+   * - ``sdu_tuser_t``
+     - ``hbl_xgtc_pkg::hbl_sdu_tuser_t``
+     - TUSER of the SDU stream
+
+The framing sublayer's fields of ``hbl_cfg_t`` size its tables and queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Shipped builds
+     - Meaning
+   * - ``alloc_ids``
+     - 2 to 32
+     - 16
+     - entries of the Alloc-ID table, one for each T-CONT
+   * - ``xgem_ports``
+     - 4 to 128
+     - 64
+     - entries of the Port-ID table
+   * - ``max_allocs``
+     - ``max_grants`` to 128
+     - 64
+     - allocations of one frame that the allocation queue holds
+   * - ``ploam_rx_depth``
+     - 2 to 16
+     - 8
+     - messages in the PLOAM receive FIFO
+   * - ``ploam_tx_depth``
+     - 1 to 8
+     - 4
+     - messages in the PLOAM transmit FIFO
+
+Subsystem ports
+~~~~~~~~~~~~~~~
+
+The line, SerDes, time-of-day and APB ports behave as the PHY's ports of the
+same name, except that ``paddr`` has 13 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk_line``
+     - in
+     - 1
+     -
+     - recovered line clock
+   * - ``rst_line_n``
+     - in
+     - 1
+     - async
+     - line-domain reset of both blocks, active low
+   * - ``line_active``
+     - out
+     - 1
+     - line
+     - low while the line domain is in reset, as the PHY's
+   * - ``rx_data``, ``rx_sd``, ``rx_slip``
+     - in, in, out
+     - W, 1, 1
+     - line
+     - SerDes receive, as the PHY's
+   * - ``tx_data``, ``tx_en``, ``tx_strobe``
+     - out, out, in
+     - W, W, 1
+     - line
+     - SerDes transmit, as the PHY's
+   * - ``pps``, ``tod_sec``, ``tod_ns``
+     - out
+     - 1, 48, 30
+     - line
+     - time of day, as the PHY's
+   * - ``m_xgem_tvalid``
+     - out
+     - 1
+     - line
+     - XGEM stream beat valid; there is no TREADY
+   * - ``m_xgem_tdata``
+     - out
+     - W
+     - line
+     - XGEM frame payload, first byte in bits W-1 to W-8
+   * - ``m_xgem_tkeep``
+     - out
+     - W/8
+     - line
+     - one bit for each byte, bit W/8-1 for the first byte
+   * - ``m_xgem_tlast``
+     - out
+     - 1
+     - line
+     - last beat of an XGEM frame
+   * - ``m_xgem_tuser``
+     - out
+     - 106
+     - line
+     - ``xgem_tuser_t``, on every beat of a frame
+   * - ``sdu_req_valid``
+     - out
+     - 1
+     - line
+     - SDU source request valid (held at 0, not yet built)
+   * - ``sdu_req_ready``
+     - in
+     - 1
+     - line
+     - SDU source request ready
+   * - ``sdu_req``
+     - out
+     - struct
+     - line
+     - T-CONT index and byte budget (``sdu_req_t``)
+   * - ``s_sdu_tvalid``
+     - in
+     - 1
+     - line
+     - SDU stream valid
+   * - ``s_sdu_tready``
+     - out
+     - 1
+     - line
+     - SDU stream ready (held at 0, not yet built)
+   * - ``s_sdu_tdata``
+     - in
+     - 2W
+     - line
+     - SDU stream data, first byte in bits 2W-1 to 2W-8
+   * - ``s_sdu_tkeep``
+     - in
+     - 2W/8
+     - line
+     - one bit for each byte
+   * - ``s_sdu_tlast``
+     - in
+     - 1
+     - line
+     - last beat of an allocation's answer
+   * - ``s_sdu_tuser``
+     - in
+     - struct
+     - line
+     - occupancy or fragment descriptor (``sdu_tuser_t``)
+   * - ``dying_gasp``
+     - in
+     - 1
+     - line
+     - power failure indication for the upstream header
+   * - ``pclk``, ``presetn``
+     - in
+     - 1 each
+     -
+     - APB clock and APB-domain reset of both blocks
+   * - ``paddr``
+     - in
+     - 13
+     - APB
+     - byte address; bit 12 selects the framing sublayer, bits 1:0 are
+       ignored
+   * - ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 1, 1, 1, 32, 4, 3
+     - APB
+     - APB4 request, as the PHY's
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB
+     - APB4 response of the selected block
+   * - ``irq``
+     - out
+     - 1
+     - APB
+     - OR of both blocks' interrupts, level, active high
+
+.. list-table:: ``hbl_xgem_tuser_t`` (106 bits, listed from the most significant field)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``port_id``
+     - 16
+     - XGEM Port-ID of the frame
+   * - ``key_index``
+     - 2
+     - key index from the XGEM header, passed through
+   * - ``options``
+     - 18
+     - options field from the XGEM header
+   * - ``lf``
+     - 1
+     - last fragment of an SDU
+   * - ``omci``
+     - 1
+     - the Port-ID table marks the port as the OMCI port
+   * - ``errored``
+     - 1
+     - a byte of the frame came from an uncorrectable codeword, or the frame
+       was cut by truncation
+   * - ``sfc``
+     - 51
+     - SFC of the XGTC frame that carried the XGEM frame
+   * - ``hdr_word``
+     - 16
+     - position of the XGEM header in the XGTC frame, in 4-byte words
+       from 0
+
+Subsystem clocks and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The subsystem has the PHY's two clock domains. ``rst_line_n`` resets the line
+domain of both blocks, and each block releases it through a reset
+synchronizer of its own on ``clk_line``. ``presetn`` resets the APB domain of
+both blocks.
+
+A line reset restarts the line logic of both blocks. Every line-domain
+register of the framing sublayer returns to its reset value, so the ONU-ID
+is unassigned, the Alloc-ID and Port-ID tables are empty, the PLOAM receive
+FIFO is empty and the counters are 0. A frame in progress is abandoned. While
+the line domain is in reset ``m_xgem_tvalid``, ``sdu_req_valid`` and
+``s_sdu_tready`` are 0, and the PHY's outputs hold the values given for
+``hbl_onu_phy``. After the release the framing sublayer takes the first XGTC
+frame that the PHY starts to deliver, and ignores beats of a frame whose
+first beat it did not see.
+
+An APB reset returns both APB slaves and their clock crossings to reset.
+The line domain of both blocks keeps running with its configuration, and the
+interrupt status of both is kept. ``irq`` is 0 while ``presetn`` is low.
+
+APB address map
+~~~~~~~~~~~~~~~
+
+``paddr`` bit 12 selects the block. With bit 12 at 0 an access reaches the
+PHY's registers at the offsets of its register map. With bit 12 at 1 it
+reaches the framing sublayer's registers at 0x1000 plus the offsets of the
+framing sublayer's register map. Each block has its own clock crossing and
+its own ``CDC_STATUS`` register and answers by the rules of its own APB
+access section. A line reset makes accesses to the line-domain registers of
+both blocks end with PSLVERR. ``irq`` is the OR of the two blocks'
+interrupts, each already in the ``pclk`` domain.
+
+Framing sublayer
+----------------
+
+The framing sublayer follows the XGTC frame that the PHY delivers, at its
+byte positions, without backpressure. The HLend gives the length of the
+bandwidth map and the number of PLOAM messages. The header is cut into
+allocation structures and PLOAM messages, and the payload after it is
+delineated into XGEM frames. PLOAM messages addressed to this ONU or to
+every ONU are kept in a receive FIFO that software reads. XGEM frames of
+ports enabled in the Port-ID table leave on the XGEM stream. Activation,
+ranging and the processing of PLOAM messages are left to software.
+Decryption is not done here, so the key index is passed on in TUSER.
+
+The field layouts follow ITU-T G.987.3, 10-Gigabit-capable passive optical
+networks (XG-PON): Transmission convergence (TC) layer specification, clause
+8 (XGTC framing), clause 9 (XGEM framing and delineation) and clause 10.4
+(scrambling). ITU-T G.9807.1, 10-Gigabit-capable symmetric passive optical
+network (XGS-PON), Annex C, uses the same formats for XGS-PON.
+
+Field layouts
+~~~~~~~~~~~~~
+
+Bytes and bits are placed as in the line format, so a field's first byte is
+the earliest and its most significant bit the first sent. Every HEC is the
+BCH(63,51) code with an overall parity bit that the PSBd uses. The 32-bit
+HLend and upstream XGTC header use the same code shortened to 32 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Bytes
+     - Fields, most significant first (bits)
+     - Check
+   * - HLend
+     - 4
+     - BWmap length 11, PLOAM count 8, HEC 13
+     - HEC, shortened to 32 bits
+   * - allocation structure
+     - 8
+     - Alloc-ID 14, DBRu flag 1, PLOAMu flag 1, StartTime 16, GrantSize
+       16, FWI 1, burst profile 2, HEC 13
+     - HEC
+   * - PLOAM message
+     - 48
+     - ONU-ID 10 in the low bits of bytes 0 and 1, message type 8,
+       sequence number 8, content 288, MIC 64
+     - MIC, checked by software
+   * - XGEM header
+     - 8
+     - PLI 14, key index 2, XGEM Port-ID 16, options 18, LF 1, HEC 13
+     - HEC
+   * - upstream XGTC header
+     - 4
+     - ONU-ID 10, Ind 9, HEC 13
+     - HEC, shortened to 32 bits
+   * - DBRu
+     - 4
+     - BufOcc 24 in 4-byte words, CRC-8 8
+     - CRC-8, x^8 + x^2 + x + 1
+   * - XGTC trailer
+     - 4
+     - BIP-32 over every word of the burst before it
+     -
+
+The Ind field carries the PLOAM queue status in bit 8, reserved bits 7 to 1
+and dying gasp in bit 0.
+
+The downstream XGTC frame is the HLend, then the bandwidth map of BWmap
+length allocation structures, then PLOAM count PLOAM messages, then the
+payload to the end of the 135,432-byte frame. The header is 4 + 8N + 48P
+bytes and always fits the frame. XGEM frames never span XGTC frames. Each
+XGEM frame is its 8-byte header and a payload of PLI bytes padded with zeros
+to a multiple of 4 bytes. A remainder of fewer than 8 bytes at the end of the
+payload can hold no header and is skipped. An XGEM frame with Port-ID 0xFFFF
+is an idle frame. StartTime 0xFFFF chains an allocation to the burst opened
+by the allocation structure just before it.
+
+Frame parser and PLOAM receive
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This subsection is written with the frame parser and the PLOAM receive FIFO.
+
+XGEM delineation
+~~~~~~~~~~~~~~~~
+
+This subsection is written with the XGEM delineation unit.
+
+Errors and mode changes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - HLend uncorrectable
+     - The frame is dropped whole, so no allocation, PLOAM message or XGEM
+       frame of it is used. HLEND_FAILS counts it and HLEND_FAIL is raised.
+   * - allocation structure uncorrectable
+     - That allocation is dropped and counted. A following chained (0xFFFF)
+       allocation has no burst and is dropped too.
+   * - XGEM header uncorrectable, or PLI past the end of the payload
+     - The rest of the frame's payload is dropped and counted. Delineation
+       restarts at the next frame.
+   * - XGEM header with a byte from an uncorrectable codeword
+     - Delineation is lost for the rest of the frame and counted, as for an
+       uncorrectable header, even when the header's HEC decodes.
+   * - other byte from an uncorrectable codeword
+     - The XGEM frame or PLOAM message that holds it is delivered with
+       ``errored`` set.
+   * - frame truncated by loss of sync
+     - The open XGEM frame ends with TLAST and ``errored``. The frame's
+       bursts are flushed by the PHY.
+   * - PLOAM receive FIFO full
+     - The new message is dropped, PLOAM_DROPPED counts it and
+       PLOAM_RX_OVERFLOW is raised.
+   * - grant rejected or flushed by the PHY
+     - The allocation list is dropped in order and counted, and no SDU byte
+       is taken for it.
+   * - StartTime within the PSBu length of the frame start
+     - The burst's preamble starts before the upstream frame start, where
+       the start reference places it.
+   * - burst abandoned or underrun after its packet was fetched
+     - Counted for its T-CONT.
+   * - line reset
+     - The line logic of both blocks restarts. The allocation queue and open
+       bursts are cleared, and an SDU request in flight is cancelled.
+   * - ONU-ID unassigned
+     - Only broadcast PLOAM messages and the table entries that software
+       enabled are used.
+
+The cases of allocations, grants, bursts and SDU requests apply once the
+bandwidth map unit and the upstream framer are built.
+
+Framing sublayer registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The framing sublayer's registers follow the PHY's scheme. Its APB4 slave
+answers ``ID``, ``BUILD`` and ``CDC_STATUS`` in the APB domain with no wait
+state, and carries every other access to the line-domain register file
+through its own request and acknowledge handshake. The rules of the PHY's
+APB access section hold here unchanged: the strobes, PSLVERR for an address
+not listed, the refusal of an access while the line domain is in reset or
+enters reset, the 8-cycle window after the release, the 64-cycle time-out
+with ``timeout`` and ``pending``, and an APB reset in mid-access. The offsets
+below are within the framing sublayer's window, which ``hbl_onu`` places at
+0x1000.
+
+``ID`` reads the block identifier 0x4858 and the release number of the
+framing sublayer, 0.1.0 until its first release. ``BUILD`` reads the
+framing sublayer's fields of the configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Domain
+     - Reset
+   * - 0x000
+     - ``ID``
+     - RO
+     - APB
+     - 0x48580010
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - APB
+     - build
+   * - 0x008
+     - ``CDC_STATUS``
+     - RO, W1C
+     - APB
+     - 0
+   * - 0x100
+     - ``ONU_ID``
+     - RW
+     - line
+     - 0
+   * - 0x104
+     - ``IRQ_STATUS``
+     - RO, W1C
+     - line
+     - 0
+   * - 0x108
+     - ``IRQ_ENABLE``
+     - RW
+     - line
+     - 0
+   * - 0x10C
+     - ``SNAPSHOT``
+     - WO
+     - line
+     - 0
+   * - 0x110
+     - ``FEC_CTRL``
+     - RW
+     - line
+     - 0
+   * - 0x114
+     - ``RANDOM_DELAY``
+     - RW
+     - line
+     - 0
+   * - 0x118
+     - ``RANDOM_SEED``
+     - RW
+     - line
+     - 0x00000001
+   * - 0x11C
+     - ``IND``
+     - RW
+     - line
+     - 0
+   * - 0x140
+     - ``PLOAM_RX_STATUS``
+     - RO
+     - line
+     - 0
+   * - 0x144
+     - ``PLOAM_RX_POP``
+     - WO
+     - line
+     - 0
+   * - 0x148
+     - ``PLOAM_TX_CTRL``
+     - WO
+     - line
+     - 0
+   * - 0x14C
+     - ``PLOAM_TX_STATUS``
+     - RO
+     - line
+     - 0
+   * - 0x180 + 4k, k = 0 to 13
+     - ``PLOAM_RX_DATA``\ k
+     - RO
+     - line
+     - 0
+   * - 0x200 + 4k, k = 0 to 11
+     - ``PLOAM_TX_DATA``\ k
+     - RW
+     - line
+     - 0
+   * - 0x240 + 4k, k = 0 to 11
+     - ``PLOAM_DEFAULT``\ k
+     - RO
+     - line
+     - 0
+   * - 0x300 to 0x350
+     - counters
+     - RO
+     - line
+     - 0
+   * - 0x400 + 4a, a below ``alloc_ids``
+     - ``ALLOC_ENTRY``\ a
+     - RW
+     - line
+     - 0
+   * - 0x800 + 4p, p below ``xgem_ports``
+     - ``PORT_ENTRY``\ p
+     - RW
+     - line
+     - 0
+
+Unused bits read 0 and are ignored on write. A write to a read-only
+register is ignored without error, and a write-only register reads 0.
+
+.. list-table:: Fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``ID``
+     - 3:0
+     - ``patch``
+     - release patch number, 0
+   * - ``ID``
+     - 7:4
+     - ``minor``
+     - release minor number, 1
+   * - ``ID``
+     - 15:8
+     - ``major``
+     - release major number, 0
+   * - ``ID``
+     - 31:16
+     - ``block``
+     - block identifier, 0x4858
+   * - ``BUILD``
+     - 7:0
+     - ``xgem_ports``
+     - build value
+   * - ``BUILD``
+     - 15:8
+     - ``max_allocs``
+     - build value
+   * - ``BUILD``
+     - 21:16
+     - ``alloc_ids``
+     - build value
+   * - ``BUILD``
+     - 26:22
+     - ``ploam_rx_depth``
+     - build value
+   * - ``BUILD``
+     - 30:27
+     - ``ploam_tx_depth``
+     - build value
+   * - ``CDC_STATUS``
+     - 0
+     - ``line_reset``
+     - the line domain is in reset (RO)
+   * - ``CDC_STATUS``
+     - 1
+     - ``timeout``
+     - a line-domain access timed out; write 1 to clear
+   * - ``CDC_STATUS``
+     - 2
+     - ``pending``
+     - a timed-out access is still unanswered (RO)
+   * - ``ONU_ID``
+     - 9:0
+     - ``onu_id``
+     - the ONU-ID assigned to this ONU
+   * - ``ONU_ID``
+     - 31
+     - ``valid``
+     - the ONU-ID is assigned; while it is 0 only broadcast PLOAM messages
+       are kept
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 11:0
+     - events
+     - see the framing sublayer's event table
+   * - ``SNAPSHOT``
+     - 0
+     - ``take``
+     - write 1 to copy every counter; reads 0
+   * - ``FEC_CTRL``
+     - 3:0
+     - ``fec_on``
+     - bit b turns upstream FEC on for bursts of BWmap burst profile b
+   * - ``RANDOM_DELAY``
+     - 15:0
+     - ``range``
+     - largest random delay added to the start of a burst whose Alloc-ID
+       entry has ``random_delay`` set, in 4-byte upstream words
+   * - ``RANDOM_SEED``
+     - 31:0
+     - ``seed``
+     - seed of the random-delay generator; a write loads it, and 0 is
+       stored as 1
+   * - ``IND``
+     - 0
+     - ``dying_gasp``
+     - dying gasp bit of the Ind field, sent as the OR of this bit and the
+       ``dying_gasp`` input
+   * - ``IND``
+     - 7:1
+     - ``reserved``
+     - reserved bits 7 to 1 of the Ind field, sent as written
+   * - ``PLOAM_RX_STATUS``
+     - 4:0
+     - ``count``
+     - whole messages held in the receive FIFO
+   * - ``PLOAM_RX_POP``
+     - 0
+     - ``pop``
+     - write 1 to remove the head message; ignored when the FIFO is empty
+   * - ``PLOAM_RX_DATA``\ k, k = 0 to 11
+     - 31:0
+     - ``message``
+     - bytes 4k to 4k + 3 of the head message, byte 4k in bits 31:24
+   * - ``PLOAM_RX_DATA12``
+     - 31
+     - ``errored``
+     - a byte of the head message came from an uncorrectable codeword or
+       the message was cut by truncation
+   * - ``PLOAM_RX_DATA12``
+     - 18:0
+     - ``sfc_hi``
+     - bits 50 to 32 of the SFC of the frame that carried the head message
+   * - ``PLOAM_RX_DATA13``
+     - 31:0
+     - ``sfc_lo``
+     - bits 31 to 0 of that SFC
+   * - ``PLOAM_TX_CTRL``
+     - 0
+     - ``send``
+     - write 1 to append the staged message to the transmit FIFO
+   * - ``PLOAM_TX_CTRL``
+     - 1
+     - ``default``
+     - write 1 to copy the staged message into the default message
+   * - ``PLOAM_TX_STATUS``
+     - 3:0
+     - ``count``
+     - messages waiting in the transmit FIFO
+   * - ``PLOAM_TX_DATA``\ k
+     - 31:0
+     - ``message``
+     - bytes 4k to 4k + 3 of the staged message, byte 4k in bits 31:24
+   * - ``PLOAM_DEFAULT``\ k
+     - 31:0
+     - ``message``
+     - bytes 4k to 4k + 3 of the default message
+   * - ``ALLOC_ENTRY``\ a
+     - 13:0
+     - ``alloc_id``
+     - Alloc-ID of T-CONT a
+   * - ``ALLOC_ENTRY``\ a
+     - 16
+     - ``random_delay``
+     - bursts of this Alloc-ID are delayed by a random draw (serial number
+       responses)
+   * - ``ALLOC_ENTRY``\ a
+     - 31
+     - ``valid``
+     - the entry takes part in the match
+   * - ``PORT_ENTRY``\ p
+     - 15:0
+     - ``port_id``
+     - XGEM Port-ID
+   * - ``PORT_ENTRY``\ p
+     - 16
+     - ``omci``
+     - frames of this port carry ``omci`` in TUSER
+   * - ``PORT_ENTRY``\ p
+     - 31
+     - ``valid``
+     - frames of this port are delivered
+
+The PLOAM receive window reads the head message, and reading changes
+nothing. While the FIFO is empty, ``PLOAM_RX_DATA``\ k reads 0. A message
+that arrives while software reads the head does not change the head, so
+software reads ``count``, reads the words it needs and then pops.
+
+The PLOAM transmit window stages one message in ``PLOAM_TX_DATA``. A write
+of ``PLOAM_TX_CTRL.send`` appends it whole to the transmit FIFO, and a write
+of ``PLOAM_TX_CTRL.default`` copies it whole into the default message, which
+is sent at a PLOAMu grant while the FIFO is empty. Both bits in one write do
+both. A send while the FIFO holds ``ploam_tx_depth`` messages is refused and
+raises PLOAM_TX_REFUSED. The transmit FIFO belongs to the upstream framer,
+which is not yet built, so for now ``PLOAM_TX_STATUS`` reads 0 and a staged
+message goes nowhere.
+
+Tables
+~~~~~~
+
+The Alloc-ID table has ``alloc_ids`` entries and the Port-ID table
+``xgem_ports`` entries. Each register holds a whole entry, so one write
+replaces an entry at once. An allocation structure or XGEM header that
+reaches the lookup after the write has completed sees the new entry. One
+that reached it earlier sees the old entry. Either way it sees one whole
+entry and never a mix. An Alloc-ID matches the valid entry that holds it.
+The index of the matching entry is the T-CONT index used upstream. When two
+valid entries hold the same Alloc-ID or Port-ID, the entry with the lowest
+index is used. Both tables are empty after a line reset.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits, wraps at 2^32 and is cleared by a line reset.
+Writing 1 to ``SNAPSHOT.take`` copies every counter, in one line cycle, into
+the registers that software reads, so a set of reads is consistent. An
+event is counted a few line cycles after it occurs, and a snapshot includes
+the events counted before the write that took it.
+
+.. list-table:: Counters (values as of the last snapshot)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x300
+     - ``FRAMES_ACCEPTED``
+     - frames whose HLend was accepted
+   * - 0x304
+     - ``HLEND_CORRECTED``
+     - HLends accepted after correction
+   * - 0x308
+     - ``HLEND_FAILS``
+     - frames dropped for an uncorrectable HLend
+   * - 0x30C
+     - ``ALLOC_CORRECTED``
+     - allocation structures accepted after correction
+   * - 0x310
+     - ``ALLOC_FAILS``
+     - allocation structures dropped as uncorrectable
+   * - 0x314
+     - ``ALLOC_MATCHED``
+     - allocation structures that matched a valid Alloc-ID entry
+   * - 0x318
+     - ``CHAIN_ORPHANS``
+     - chained allocations with no burst to join
+   * - 0x31C
+     - ``FWI``
+     - matched allocations with the FWI bit set
+   * - 0x320
+     - ``BURSTS_DROPPED``
+     - bursts dropped because the PHY took no more grants
+   * - 0x324
+     - ``ALLOCS_DROPPED``
+     - bursts dropped because the allocation queue was full
+   * - 0x328
+     - ``PLOAM_RECEIVED``
+     - PLOAM messages kept in the receive FIFO
+   * - 0x32C
+     - ``PLOAM_ERRORED``
+     - kept PLOAM messages with ``errored`` set
+   * - 0x330
+     - ``PLOAM_DROPPED``
+     - PLOAM messages for this ONU dropped because the FIFO was full
+   * - 0x334
+     - ``XGEM_DELIVERED``
+     - XGEM frames delivered on the XGEM stream
+   * - 0x338
+     - ``XGEM_ERRORED``
+     - delivered XGEM frames with ``errored`` set
+   * - 0x33C
+     - ``XGEM_IDLE``
+     - idle XGEM frames
+   * - 0x340
+     - ``XGEM_OTHER_PORT``
+     - XGEM frames of ports with no valid entry, dropped
+   * - 0x344
+     - ``XGEM_HDR_CORRECTED``
+     - XGEM headers accepted after correction
+   * - 0x348
+     - ``XGEM_LOSS_HEC``
+     - delineation lost on an uncorrectable XGEM header
+   * - 0x34C
+     - ``XGEM_LOSS_ERRORED``
+     - delineation lost on an XGEM header with a byte from an
+       uncorrectable codeword
+   * - 0x350
+     - ``XGEM_LOSS_PLI``
+     - delineation lost on a PLI past the end of the payload
+
+The bandwidth map counters (0x30C to 0x324) stay at 0 until the bandwidth
+map unit is built.
+
+Framing sublayer interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` work as the PHY's. Each event sets its bit
+a few line cycles after it occurs, a bit stays set until software writes 1
+to it, and an event in the cycle of the clearing write keeps the bit set.
+The framing sublayer's interrupt is high while any bit is set in both
+registers, and it reaches the ``pclk`` domain through a two-stage
+synchronizer.
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Bit
+     - Event
+     - Raised when
+   * - 0
+     - HLEND_FAIL
+     - a frame is dropped for an uncorrectable HLend
+   * - 1
+     - PLOAM_RECEIVED
+     - a PLOAM message is kept in the receive FIFO
+   * - 2
+     - PLOAM_ERRORED
+     - a PLOAM message is kept with ``errored`` set
+   * - 3
+     - PLOAM_RX_OVERFLOW
+     - a PLOAM message is dropped because the receive FIFO is full
+   * - 4
+     - ALLOC_FAIL
+     - an allocation structure is uncorrectable
+   * - 5
+     - CHAIN_ORPHAN
+     - a chained allocation has no burst to join
+   * - 6
+     - FWI
+     - a matched allocation has the FWI bit set
+   * - 7
+     - BURST_DROPPED
+     - a burst is dropped because the PHY takes no more grants
+   * - 8
+     - ALLOCS_DROPPED
+     - a burst is dropped because the allocation queue is full
+   * - 9
+     - XGEM_LOSS
+     - XGEM delineation is lost for the rest of a frame, for any of the
+       three reasons counted
+   * - 10
+     - XGEM_ERRORED
+     - an XGEM frame is delivered with ``errored`` set
+   * - 11
+     - PLOAM_TX_REFUSED
+     - a PLOAM send is refused because the transmit FIFO is full
+
+Framing sublayer software header
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sw/hbl_xgtc_regs.h`` gives the offsets, field masks and shifts of this
+map for C, as offsets within the framing sublayer's window.
