@@ -1,0 +1,43 @@
+module hbl_xgtc_regs_counters (
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  logic                     [          hbl_xgtc_regs_pkg::COUNTERS-1:0] events,
+    input  logic                                                                 snapshot,
+    input  logic                     [hbl_xgtc_regs_pkg::COUNTER_INDEX_BITS-1:0] index,
+    output hbl_xgtc_regs_pkg::data_t                                             rdata
+);
+
+  import hbl_xgtc_regs_pkg::*;
+
+  // running counts
+
+  data_t [COUNTERS-1:0] counts;
+  data_t [COUNTERS-1:0] shadow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counts <= '0;
+    end else begin
+      for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
+        if (events[counter]) begin
+          counts[counter] <= counts[counter] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // snapshot
+
+  // the shadows take the counts as they stand before this cycle's events,
+  // so an event is in exactly one snapshot interval
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow <= '0;
+    end else if (snapshot) begin
+      shadow <= counts;
+    end
+  end
+
+  assign rdata = (32'(index) < COUNTERS) ? shadow[index] : '0;
+
+endmodule

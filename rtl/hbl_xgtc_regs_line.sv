@@ -1,0 +1,479 @@
+module hbl_xgtc_regs_line #(
+    parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64,
+    parameter type req_t = hbl_xgtc_regs_pkg::hbl_xgtc_regs_req_t,
+    parameter type rsp_t = hbl_xgtc_regs_pkg::hbl_xgtc_regs_rsp_t,
+    localparam int unsigned MESSAGE_BITS = hbl_xgtc_pkg::PLOAM_BYTES * 8
+) (
+    input logic clk,
+    input logic rst_n,
+    // clock crossing
+    input logic cdc_req,
+    input req_t cdc_req_data,
+    output logic cdc_ack,
+    output rsp_t cdc_rsp,
+    output logic cdc_beat,
+    output logic irq,
+    // lookups
+    output logic [hbl_xgtc_pkg::ONU_ID_BITS-1:0] onu_id,
+    output logic onu_id_valid,
+    output hbl_xgtc_pkg::hbl_alloc_entry_t [Cfg.alloc_ids-1:0] alloc_table,
+    output hbl_xgtc_pkg::hbl_port_entry_t [Cfg.xgem_ports-1:0] port_table,
+    // PLOAM receive window
+    output logic ploam_rd_en,
+    output logic [hbl_xgtc_regs_pkg::RX_WORD_BITS-1:0] ploam_rd_word,
+    input logic ploam_rd_valid,
+    input logic [31:0] ploam_rd_data,
+    output logic ploam_pop,
+    input logic [hbl_xgtc_regs_pkg::RX_COUNT_BITS-1:0] ploam_count,
+    // events
+    input hbl_xgtc_pkg::hbl_parse_event_t parse_events,
+    input hbl_xgtc_pkg::hbl_bwmap_event_t bwmap_events,
+    input hbl_xgtc_pkg::hbl_ploam_rx_event_t ploam_rx_events,
+    input hbl_xgtc_pkg::hbl_xgem_rx_event_t xgem_rx_events,
+    // upstream settings
+    output logic [hbl_xgtc_regs_pkg::FEC_PROFILES-1:0] fec_on,
+    output logic [hbl_xgtc_regs_pkg::RANDOM_RANGE_BITS-1:0] random_range,
+    output logic [31:0] random_seed,
+    output logic random_seed_load,
+    output logic [hbl_xgtc_pkg::IND_BITS-1:0] ind,
+    // PLOAM transmit window
+    output logic [MESSAGE_BITS-1:0] ploam_tx_message,
+    output logic ploam_tx_push,
+    output logic [MESSAGE_BITS-1:0] ploam_default,
+    input logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count
+);
+
+  import hbl_xgtc_regs_pkg::*;
+
+  localparam int unsigned BEAT_CYCLES = 4;
+  localparam int unsigned ONU_ID_BITS = hbl_xgtc_pkg::ONU_ID_BITS;
+  localparam logic [TX_COUNT_BITS-1:0] TX_DEPTH = TX_COUNT_BITS'(Cfg.ploam_tx_depth);
+
+  // request synchronizer
+
+  logic req;
+
+  hbl_sync #(
+      .WIDTH(1)
+  ) u_request_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (cdc_req),
+      .q    (req)
+  );
+
+  // handshake
+
+  // armed only after the request has been seen low since reset, so a request
+  // raised before a line reset is never taken after it. every access takes
+  // the same four cycles to its acknowledge, the time a PLOAM receive read
+  // needs.
+  logic armed;
+  logic take;
+  logic access_valid;
+  logic settle;
+  logic respond;
+  req_t access;
+
+  assign take = req && armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed        <= 1'b0;
+      access_valid <= 1'b0;
+      settle       <= 1'b0;
+      respond      <= 1'b0;
+      cdc_ack      <= 1'b0;
+    end else begin
+      if (!req) begin
+        armed <= 1'b1;
+      end else if (take) begin
+        armed <= 1'b0;
+      end
+      access_valid <= take;
+      settle       <= access_valid;
+      respond      <= settle;
+      cdc_ack      <= respond || (cdc_ack && req);
+    end
+  end
+
+  // heartbeat, one edge every BEAT_CYCLES line cycles
+
+  logic [$clog2(BEAT_CYCLES)-1:0] beat_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count <= '0;
+      cdc_beat   <= 1'b0;
+    end else begin
+      beat_count <= beat_count + 1'b1;
+      if (beat_count == '1) begin
+        cdc_beat <= !cdc_beat;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      access <= cdc_req_data;
+    end
+  end
+
+  // access decode
+
+  logic write_strobe;
+  logic read_strobe;
+  data_t wdata;
+  logic [RX_WORD_BITS-1:0] rx_index;
+  logic [RX_WORD_BITS-1:0] tx_index;
+  logic [RX_WORD_BITS-1:0] default_index;
+  logic [COUNTER_INDEX_BITS-1:0] counter_index;
+  logic rx_hit;
+  logic tx_hit;
+  logic default_hit;
+  logic counter_hit;
+
+  assign write_strobe  = access_valid && access.write;
+  assign read_strobe   = access_valid && !access.write;
+  assign wdata         = access.wdata;
+  assign rx_index      = RX_WORD_BITS'(access.word - word_of(REG_PLOAM_RX_DATA));
+  assign tx_index      = RX_WORD_BITS'(access.word - word_of(REG_PLOAM_TX_DATA));
+  assign default_index = RX_WORD_BITS'(access.word - word_of(REG_PLOAM_DEFAULT));
+  assign counter_index = COUNTER_INDEX_BITS'(access.word - word_of(REG_COUNTER_BASE));
+  assign rx_hit        = in_window(access.word, REG_PLOAM_RX_DATA, RX_WINDOW_WORDS);
+  assign tx_hit        = in_window(access.word, REG_PLOAM_TX_DATA, MESSAGE_WORDS);
+  assign default_hit   = in_window(access.word, REG_PLOAM_DEFAULT, MESSAGE_WORDS);
+  assign counter_hit   = in_window(access.word, REG_COUNTER_BASE, COUNTERS);
+
+  function automatic logic hit(word_t word, addr_t addr);
+    return word == word_of(addr);
+  endfunction
+
+  // configuration
+
+  logic [RANDOM_RANGE_BITS-1:0] range_q;
+  logic [IND_REGISTER_BITS-1:0] ind_q;
+  irq_t                         irq_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      onu_id       <= '0;
+      onu_id_valid <= 1'b0;
+      fec_on       <= '0;
+      range_q      <= '0;
+      random_seed  <= RANDOM_SEED_RESET;
+      ind_q        <= '0;
+      irq_enable   <= '0;
+    end else if (write_strobe) begin
+      if (hit(access.word, REG_ONU_ID)) begin
+        onu_id       <= wdata[ONU_ID_BITS-1:0];
+        onu_id_valid <= wdata[ONU_ID_VALID_BIT];
+      end
+      if (hit(access.word, REG_FEC_CTRL)) begin
+        fec_on <= wdata[FEC_PROFILES-1:0];
+      end
+      if (hit(access.word, REG_RANDOM_DELAY)) begin
+        range_q <= wdata[RANDOM_RANGE_BITS-1:0];
+      end
+      if (hit(access.word, REG_RANDOM_SEED)) begin
+        random_seed <= (wdata == '0) ? RANDOM_SEED_RESET : wdata;
+      end
+      if (hit(access.word, REG_IND)) begin
+        ind_q <= wdata[IND_REGISTER_BITS-1:0];
+      end
+      if (hit(access.word, REG_IRQ_ENABLE)) begin
+        irq_enable <= wdata[IRQ_BITS-1:0];
+      end
+    end
+  end
+
+  assign random_range = range_q;
+
+  // the PLOAM queue status bit is the framer's own
+  assign ind = {1'b0, ind_q};
+
+  // PLOAM transmit window
+
+  data_t [MESSAGE_WORDS-1:0] staged;
+  data_t [MESSAGE_WORDS-1:0] default_words;
+  logic                      tx_command;
+  logic                      tx_refused;
+
+  assign tx_command = write_strobe && hit(access.word, REG_PLOAM_TX_CTRL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged        <= '0;
+      default_words <= '0;
+    end else if (write_strobe) begin
+      if (tx_hit) begin
+        staged[tx_index] <= wdata;
+      end
+      if (tx_command && wdata[PLOAM_DEFAULT_BIT]) begin
+        default_words <= staged;
+      end
+    end
+  end
+
+  // the count answers within a cycle of a push, long before the next access
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ploam_tx_push <= 1'b0;
+      tx_refused    <= 1'b0;
+    end else begin
+      ploam_tx_push <= tx_command && wdata[PLOAM_SEND_BIT] && (ploam_tx_count < TX_DEPTH);
+      tx_refused    <= tx_command && wdata[PLOAM_SEND_BIT] && (ploam_tx_count >= TX_DEPTH);
+    end
+  end
+
+  // word 0 leads, so byte 0 of the message is its most significant byte
+  always_comb begin
+    for (int unsigned index = 0; index < MESSAGE_WORDS; index++) begin
+      ploam_tx_message[MESSAGE_BITS-1-DATA_BITS*index-:DATA_BITS] = staged[index];
+      ploam_default[MESSAGE_BITS-1-DATA_BITS*index-:DATA_BITS]    = default_words[index];
+    end
+  end
+
+  // random seed load pulse
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      random_seed_load <= 1'b0;
+    end else begin
+      random_seed_load <= write_strobe && hit(access.word, REG_RANDOM_SEED);
+    end
+  end
+
+  // PLOAM receive window
+
+  assign ploam_rd_en   = read_strobe && rx_hit;
+  assign ploam_rd_word = rx_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ploam_pop <= 1'b0;
+    end else begin
+      ploam_pop <= write_strobe && hit(access.word, REG_PLOAM_RX_POP) && wdata[PLOAM_POP_BIT];
+    end
+  end
+
+  // tables
+
+  data_t table_rdata;
+
+  hbl_xgtc_regs_tables #(
+      .Cfg(Cfg)
+  ) u_tables (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_strobe(write_strobe),
+      .word        (access.word),
+      .wdata       (wdata),
+      .rdata       (table_rdata),
+      .alloc_table (alloc_table),
+      .port_table  (port_table)
+  );
+
+  // counters
+
+  logic  [COUNTERS-1:0] counted;
+  logic  [COUNTERS-1:0] counted_q;
+  logic                 snapshot;
+  data_t                counter_rdata;
+
+  always_comb begin
+    counted                         = '0;
+    counted[CNT_FRAMES_ACCEPTED]    = parse_events.frame_ok;
+    counted[CNT_HLEND_CORRECTED]    = parse_events.hlend_corrected;
+    counted[CNT_HLEND_FAILS]        = parse_events.hlend_fail;
+    counted[CNT_ALLOC_CORRECTED]    = bwmap_events.alloc_corrected;
+    counted[CNT_ALLOC_FAILS]        = bwmap_events.alloc_fail;
+    counted[CNT_ALLOC_MATCHED]      = bwmap_events.alloc_matched;
+    counted[CNT_CHAIN_ORPHANS]      = bwmap_events.chain_orphan;
+    counted[CNT_FWI]                = bwmap_events.fwi;
+    counted[CNT_BURSTS_DROPPED]     = bwmap_events.burst_dropped;
+    counted[CNT_ALLOCS_DROPPED]     = bwmap_events.allocs_dropped;
+    counted[CNT_PLOAM_RECEIVED]     = ploam_rx_events.received;
+    counted[CNT_PLOAM_ERRORED]      = ploam_rx_events.errored;
+    counted[CNT_PLOAM_DROPPED]      = ploam_rx_events.dropped_full;
+    counted[CNT_XGEM_DELIVERED]     = xgem_rx_events.frame_delivered;
+    counted[CNT_XGEM_ERRORED]       = xgem_rx_events.frame_errored;
+    counted[CNT_XGEM_IDLE]          = xgem_rx_events.frame_idle;
+    counted[CNT_XGEM_OTHER_PORT]    = xgem_rx_events.frame_other_port;
+    counted[CNT_XGEM_HDR_CORRECTED] = xgem_rx_events.hdr_corrected;
+    counted[CNT_XGEM_LOSS_HEC]      = xgem_rx_events.loss_hec;
+    counted[CNT_XGEM_LOSS_ERRORED]  = xgem_rx_events.loss_errored;
+    counted[CNT_XGEM_LOSS_PLI]      = xgem_rx_events.loss_pli;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_q <= '0;
+      snapshot  <= 1'b0;
+    end else begin
+      counted_q <= counted;
+      snapshot  <= write_strobe && hit(access.word, REG_SNAPSHOT) && wdata[SNAPSHOT_TAKE_BIT];
+    end
+  end
+
+  hbl_xgtc_regs_counters u_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .events  (counted_q),
+      .snapshot(snapshot),
+      .index   (counter_index),
+      .rdata   (counter_rdata)
+  );
+
+  // interrupts
+
+  irq_t events;
+  irq_t events_q;
+  irq_t irq_status;
+  irq_t irq_clear;
+
+  always_comb begin
+    events = '0;
+    events[IRQ_HLEND_FAIL] = parse_events.hlend_fail;
+    events[IRQ_PLOAM_RECEIVED] = ploam_rx_events.received;
+    events[IRQ_PLOAM_ERRORED] = ploam_rx_events.errored;
+    events[IRQ_PLOAM_RX_OVERFLOW] = ploam_rx_events.dropped_full;
+    events[IRQ_ALLOC_FAIL] = bwmap_events.alloc_fail;
+    events[IRQ_CHAIN_ORPHAN] = bwmap_events.chain_orphan;
+    events[IRQ_FWI] = bwmap_events.fwi;
+    events[IRQ_BURST_DROPPED] = bwmap_events.burst_dropped;
+    events[IRQ_ALLOCS_DROPPED] = bwmap_events.allocs_dropped;
+    events[IRQ_XGEM_LOSS]         = xgem_rx_events.loss_hec || xgem_rx_events.loss_errored
+        || xgem_rx_events.loss_pli;
+    events[IRQ_XGEM_ERRORED] = xgem_rx_events.frame_errored;
+    events[IRQ_PLOAM_TX_REFUSED] = tx_refused;
+  end
+
+  assign irq_clear = (write_strobe && hit(access.word, REG_IRQ_STATUS)) ? wdata[IRQ_BITS-1:0] : '0;
+
+  // an event that lands with the clearing write wins, so none is lost
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q   <= '0;
+      irq_status <= '0;
+      irq        <= 1'b0;
+    end else begin
+      events_q   <= events;
+      irq_status <= (irq_status & ~irq_clear) | events_q;
+      irq        <= |(irq_status & irq_enable);
+    end
+  end
+
+  // read mux
+
+  data_t rdata;
+
+  always_comb begin
+    rdata = '0;
+    if (tx_hit) begin
+      rdata = staged[tx_index];
+    end else if (default_hit) begin
+      rdata = default_words[default_index];
+    end else if (counter_hit) begin
+      rdata = counter_rdata;
+    end else begin
+      unique case (access.word)
+        word_of(
+            REG_ONU_ID
+        ): begin
+          rdata[ONU_ID_BITS-1:0]  = onu_id;
+          rdata[ONU_ID_VALID_BIT] = onu_id_valid;
+        end
+        word_of(REG_IRQ_STATUS): rdata[IRQ_BITS-1:0] = irq_status;
+        word_of(REG_IRQ_ENABLE): rdata[IRQ_BITS-1:0] = irq_enable;
+        word_of(REG_FEC_CTRL): rdata[FEC_PROFILES-1:0] = fec_on;
+        word_of(REG_RANDOM_DELAY): rdata[RANDOM_RANGE_BITS-1:0] = range_q;
+        word_of(REG_RANDOM_SEED): rdata = random_seed;
+        word_of(REG_IND): rdata[IND_REGISTER_BITS-1:0] = ind_q;
+        word_of(REG_PLOAM_RX_STATUS): rdata[RX_COUNT_BITS-1:0] = ploam_count;
+        word_of(REG_PLOAM_TX_STATUS): rdata[TX_COUNT_BITS-1:0] = ploam_tx_count;
+        default: rdata = table_rdata;
+      endcase
+    end
+  end
+
+  // response
+
+  // an empty receive FIFO reads 0 whatever its RAM holds; only the register
+  // file pops, so a head seen here stays until the read is answered
+  data_t rdata_q;
+  logic  rx_read;
+  logic  rx_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q   <= '0;
+      rx_read   <= 1'b0;
+      rx_read_q <= 1'b0;
+    end else begin
+      if (read_strobe) begin
+        rdata_q <= rdata;
+      end
+      if (access_valid) begin
+        rx_read <= read_strobe && rx_hit && (ploam_count != '0);
+      end
+      rx_read_q <= rx_read && settle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (settle && !access.write) begin
+      cdc_rsp.rdata <= rdata_q;
+    end else if (rx_read_q) begin
+      cdc_rsp.rdata <= ploam_rd_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  ap_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take)
+  else $error("one request taken twice");
+
+  ap_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_ack && req |=> cdc_ack)
+  else $error("acknowledge dropped while the request is up");
+
+  ap_ack_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cdc_ack) |-> $past(respond))
+  else $error("acknowledge without an access");
+
+  ap_response_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_ack && $past(
+      cdc_ack
+  ) |-> $stable(
+      cdc_rsp
+  ))
+  else $error("response changed under the acknowledge");
+
+  ap_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> !(access_valid || settle || respond || cdc_ack))
+  else $error("request taken while an access is in flight");
+
+  ap_ploam_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) ploam_rd_en |-> ##2 ploam_rd_valid)
+  else $error("PLOAM receive read not answered two cycles after its request");
+
+  ap_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot || ploam_pop || ploam_tx_push || random_seed_load
+      |=> !(snapshot || ploam_pop || ploam_tx_push || random_seed_load))
+  else $error("command pulse longer than one cycle");
+
+  ap_push_below_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) ploam_tx_push |-> $past(
+      ploam_tx_count < TX_DEPTH
+  ))
+  else $error("PLOAM pushed into a full transmit FIFO");
+
+  ap_seed_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) random_seed != '0)
+  else $error("random seed 0");
+`endif
+
+endmodule

@@ -1,0 +1,195 @@
+package hbl_xgtc_regs_pkg;
+
+  // constants serve the APB side, the line side and the testbench
+  /* verilator lint_off UNUSEDPARAM */
+
+  localparam int unsigned ADDR_BITS = 12;
+  localparam int unsigned DATA_BITS = 32;
+  localparam int unsigned STRB_BITS = DATA_BITS / 8;
+  localparam int unsigned WORD_BITS = ADDR_BITS - 2;
+
+  typedef logic [ADDR_BITS-1:0] addr_t;
+  typedef logic [DATA_BITS-1:0] data_t;
+  typedef logic [WORD_BITS-1:0] word_t;
+
+  // register map
+
+  localparam addr_t REG_ID = 12'h000;
+  localparam addr_t REG_BUILD = 12'h004;
+  localparam addr_t REG_CDC_STATUS = 12'h008;
+  localparam addr_t REG_ONU_ID = 12'h100;
+  localparam addr_t REG_IRQ_STATUS = 12'h104;
+  localparam addr_t REG_IRQ_ENABLE = 12'h108;
+  localparam addr_t REG_SNAPSHOT = 12'h10C;
+  localparam addr_t REG_FEC_CTRL = 12'h110;
+  localparam addr_t REG_RANDOM_DELAY = 12'h114;
+  localparam addr_t REG_RANDOM_SEED = 12'h118;
+  localparam addr_t REG_IND = 12'h11C;
+  localparam addr_t REG_PLOAM_RX_STATUS = 12'h140;
+  localparam addr_t REG_PLOAM_RX_POP = 12'h144;
+  localparam addr_t REG_PLOAM_TX_CTRL = 12'h148;
+  localparam addr_t REG_PLOAM_TX_STATUS = 12'h14C;
+  localparam addr_t REG_PLOAM_RX_DATA = 12'h180;
+  localparam addr_t REG_PLOAM_TX_DATA = 12'h200;
+  localparam addr_t REG_PLOAM_DEFAULT = 12'h240;
+  localparam addr_t REG_COUNTER_BASE = 12'h300;
+  localparam addr_t REG_ALLOC_BASE = 12'h400;
+  localparam addr_t REG_PORT_BASE = 12'h800;
+
+  // PLOAM windows: 12 message words, then the errored mark and SFC
+  localparam int unsigned MESSAGE_WORDS = hbl_xgtc_pkg::PLOAM_BYTES / 4;
+  localparam int unsigned RX_WINDOW_WORDS = MESSAGE_WORDS + 2;
+  localparam int unsigned RX_WORD_BITS = 4;
+  localparam int unsigned RX_COUNT_BITS = 5;
+  localparam int unsigned TX_COUNT_BITS = 4;
+
+  // counters, in the order of the map
+  localparam int unsigned CNT_FRAMES_ACCEPTED = 0;
+  localparam int unsigned CNT_HLEND_CORRECTED = 1;
+  localparam int unsigned CNT_HLEND_FAILS = 2;
+  localparam int unsigned CNT_ALLOC_CORRECTED = 3;
+  localparam int unsigned CNT_ALLOC_FAILS = 4;
+  localparam int unsigned CNT_ALLOC_MATCHED = 5;
+  localparam int unsigned CNT_CHAIN_ORPHANS = 6;
+  localparam int unsigned CNT_FWI = 7;
+  localparam int unsigned CNT_BURSTS_DROPPED = 8;
+  localparam int unsigned CNT_ALLOCS_DROPPED = 9;
+  localparam int unsigned CNT_PLOAM_RECEIVED = 10;
+  localparam int unsigned CNT_PLOAM_ERRORED = 11;
+  localparam int unsigned CNT_PLOAM_DROPPED = 12;
+  localparam int unsigned CNT_XGEM_DELIVERED = 13;
+  localparam int unsigned CNT_XGEM_ERRORED = 14;
+  localparam int unsigned CNT_XGEM_IDLE = 15;
+  localparam int unsigned CNT_XGEM_OTHER_PORT = 16;
+  localparam int unsigned CNT_XGEM_HDR_CORRECTED = 17;
+  localparam int unsigned CNT_XGEM_LOSS_HEC = 18;
+  localparam int unsigned CNT_XGEM_LOSS_ERRORED = 19;
+  localparam int unsigned CNT_XGEM_LOSS_PLI = 20;
+  localparam int unsigned COUNTERS = 21;
+  localparam int unsigned COUNTER_INDEX_BITS = $clog2(COUNTERS);
+
+  // reset values
+
+  localparam logic [15:0] ID_BLOCK = 16'h4858;
+  localparam logic [7:0] ID_MAJOR = 8'd0;
+  localparam logic [3:0] ID_MINOR = 4'd1;
+  localparam logic [3:0] ID_PATCH = 4'd0;
+  localparam data_t ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR, ID_PATCH};
+  localparam data_t RANDOM_SEED_RESET = 32'h0000_0001;
+
+  // field positions
+
+  localparam int unsigned BUILD_XGEM_PORTS_LSB = 0;
+  localparam int unsigned BUILD_MAX_ALLOCS_LSB = 8;
+  localparam int unsigned BUILD_ALLOC_IDS_LSB = 16;
+  localparam int unsigned BUILD_PLOAM_RX_LSB = 22;
+  localparam int unsigned BUILD_PLOAM_TX_LSB = 27;
+
+  localparam int unsigned CDC_LINE_RESET_BIT = 0;
+  localparam int unsigned CDC_TIMEOUT_BIT = 1;
+  localparam int unsigned CDC_PENDING_BIT = 2;
+
+  localparam int unsigned ONU_ID_VALID_BIT = 31;
+  localparam int unsigned SNAPSHOT_TAKE_BIT = 0;
+  localparam int unsigned FEC_PROFILES = 2 ** hbl_xgtc_pkg::BURST_PROFILE_BITS;
+  localparam int unsigned RANDOM_RANGE_BITS = 16;
+  localparam int unsigned IND_REGISTER_BITS = 8;
+  localparam int unsigned PLOAM_POP_BIT = 0;
+  localparam int unsigned PLOAM_SEND_BIT = 0;
+  localparam int unsigned PLOAM_DEFAULT_BIT = 1;
+  localparam int unsigned RX_ERRORED_BIT = 31;
+  localparam int unsigned SFC_HI_BITS = hbl_pkg::SFC_BITS - DATA_BITS;
+
+  localparam int unsigned ENTRY_VALID_BIT = 31;
+  localparam int unsigned ALLOC_RANDOM_DELAY_BIT = 16;
+  localparam int unsigned PORT_OMCI_BIT = 16;
+
+  // interrupt events
+
+  localparam int unsigned IRQ_HLEND_FAIL = 0;
+  localparam int unsigned IRQ_PLOAM_RECEIVED = 1;
+  localparam int unsigned IRQ_PLOAM_ERRORED = 2;
+  localparam int unsigned IRQ_PLOAM_RX_OVERFLOW = 3;
+  localparam int unsigned IRQ_ALLOC_FAIL = 4;
+  localparam int unsigned IRQ_CHAIN_ORPHAN = 5;
+  localparam int unsigned IRQ_FWI = 6;
+  localparam int unsigned IRQ_BURST_DROPPED = 7;
+  localparam int unsigned IRQ_ALLOCS_DROPPED = 8;
+  localparam int unsigned IRQ_XGEM_LOSS = 9;
+  localparam int unsigned IRQ_XGEM_ERRORED = 10;
+  localparam int unsigned IRQ_PLOAM_TX_REFUSED = 11;
+  localparam int unsigned IRQ_BITS = 12;
+
+  typedef logic [IRQ_BITS-1:0] irq_t;
+
+  // one access carried across the clock boundary
+
+  typedef struct packed {
+    logic  write;
+    word_t word;
+    data_t wdata;
+  } hbl_xgtc_regs_req_t;
+
+  typedef struct packed {data_t rdata;} hbl_xgtc_regs_rsp_t;
+
+  // the byte lanes of an address are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic word_t word_of(addr_t addr);
+    return addr[ADDR_BITS-1:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic addr_t addr_of(word_t word);
+    return {word, 2'b00};
+  endfunction
+
+  function automatic logic is_apb_register(word_t word);
+    return addr_of(word) inside {REG_ID, REG_BUILD, REG_CDC_STATUS};
+  endfunction
+
+  // a window of registers from base; no window reaches past the map
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic in_window(word_t word, addr_t base, int unsigned words);
+    return word >= word_of(base) && word < word_of(base) + WORD_BITS'(words);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the table windows hold exactly the entries of a build
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_line_register(hbl_pkg::hbl_cfg_t cfg, word_t word);
+    logic fixed;
+    fixed = addr_of(word) inside {REG_ONU_ID, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_SNAPSHOT,
+                                  REG_FEC_CTRL, REG_RANDOM_DELAY, REG_RANDOM_SEED, REG_IND,
+                                  REG_PLOAM_RX_STATUS, REG_PLOAM_RX_POP, REG_PLOAM_TX_CTRL,
+                                  REG_PLOAM_TX_STATUS};
+    return fixed || in_window(
+        word, REG_PLOAM_RX_DATA, RX_WINDOW_WORDS
+    ) || in_window(
+        word, REG_PLOAM_TX_DATA, MESSAGE_WORDS
+    ) || in_window(
+        word, REG_PLOAM_DEFAULT, MESSAGE_WORDS
+    ) || in_window(
+        word, REG_COUNTER_BASE, COUNTERS
+    ) || in_window(
+        word, REG_ALLOC_BASE, cfg.alloc_ids
+    ) || in_window(
+        word, REG_PORT_BASE, cfg.xgem_ports
+    );
+  endfunction
+
+  // only the framing sublayer's fields of the configuration are shown
+  function automatic data_t build_value(hbl_pkg::hbl_cfg_t cfg);
+    data_t value;
+    value = '0;
+    value[BUILD_XGEM_PORTS_LSB+:8] = 8'(cfg.xgem_ports);
+    value[BUILD_MAX_ALLOCS_LSB+:8] = 8'(cfg.max_allocs);
+    value[BUILD_ALLOC_IDS_LSB+:6] = 6'(cfg.alloc_ids);
+    value[BUILD_PLOAM_RX_LSB+:5] = 5'(cfg.ploam_rx_depth);
+    value[BUILD_PLOAM_TX_LSB+:4] = 4'(cfg.ploam_tx_depth);
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
