@@ -371,9 +371,9 @@ module hbl_xgtc_regs_line #(
   always_comb begin
     rdata = '0;
     if (tx_hit) begin
-      rdata = staged[tx_index];
+      rdata = (32'(tx_index) < MESSAGE_WORDS) ? staged[tx_index] : '0;
     end else if (default_hit) begin
-      rdata = default_words[default_index];
+      rdata = (32'(default_index) < MESSAGE_WORDS) ? default_words[default_index] : '0;
     end else if (counter_hit) begin
       rdata = counter_rdata;
     end else begin

@@ -1,0 +1,18 @@
+// packages
+hbl_xgtc_pkg.sv
+hbl_xgtc_regs_pkg.sv
+
+// downstream
+hbl_xgtc_ds_parse.sv
+hbl_xgtc_ploam_rx.sv
+hbl_xgem_rx.sv
+
+// registers
+hbl_xgtc_regs_apb.sv
+hbl_xgtc_regs_tables.sv
+hbl_xgtc_regs_counters.sv
+hbl_xgtc_regs_line.sv
+hbl_xgtc_regs.sv
+
+// top
+hbl_xgtc.sv

@@ -1,0 +1,246 @@
+module hbl_xgtc #(
+    parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64,
+    parameter type grant_req_t = hbl_pkg::hbl_grant_req_t,
+    parameter type grant_rsp_t = hbl_pkg::hbl_grant_rsp_t,
+    parameter type xgem_tuser_t = hbl_xgtc_pkg::hbl_xgem_tuser_t,
+    parameter type sdu_req_t = hbl_xgtc_pkg::hbl_sdu_req_t,
+    parameter type sdu_tuser_t = hbl_xgtc_pkg::hbl_sdu_tuser_t,
+    localparam int unsigned W = Cfg.width,
+    localparam int unsigned US_W = 2 * Cfg.width,
+    localparam int unsigned US_LANES = US_W / 32
+) (
+    // line domain
+    input  logic                                  clk_line,
+    input  logic                                  rst_line_n,
+    // XGTC frame from the PHY
+    input  logic                                  s_ds_tvalid,
+    input  logic                   [       W-1:0] s_ds_tdata,
+    input  logic                                  s_ds_tlast,
+    input  hbl_pkg::hbl_ds_tuser_t                s_ds_tuser,
+    // the bandwidth map and the upstream framer are not yet built
+    /* verilator lint_off UNUSEDSIGNAL */
+    // grants to the PHY
+    output logic                                  grant_req_valid,
+    input  logic                                  grant_req_ready,
+    output grant_req_t                            grant_req,
+    input  logic                                  grant_rsp_valid,
+    input  grant_rsp_t                            grant_rsp,
+    // upstream payload to the PHY
+    output logic                                  m_us_tvalid,
+    input  logic                                  m_us_tready,
+    output logic                   [    US_W-1:0] m_us_tdata,
+    output logic                   [US_LANES-1:0] m_us_tkeep,
+    output logic                                  m_us_tlast,
+    // XGEM stream
+    output logic                                  m_xgem_tvalid,
+    output logic                   [       W-1:0] m_xgem_tdata,
+    output logic                   [     W/8-1:0] m_xgem_tkeep,
+    output logic                                  m_xgem_tlast,
+    output xgem_tuser_t                           m_xgem_tuser,
+    // SDU source
+    output logic                                  sdu_req_valid,
+    input  logic                                  sdu_req_ready,
+    output sdu_req_t                              sdu_req,
+    input  logic                                  s_sdu_tvalid,
+    output logic                                  s_sdu_tready,
+    input  logic                   [    US_W-1:0] s_sdu_tdata,
+    input  logic                   [  US_W/8-1:0] s_sdu_tkeep,
+    input  logic                                  s_sdu_tlast,
+    input  sdu_tuser_t                            s_sdu_tuser,
+    input  logic                                  dying_gasp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // APB4
+    input  logic                                  pclk,
+    input  logic                                  presetn,
+    input  logic                   [        11:0] paddr,
+    input  logic                                  psel,
+    input  logic                                  penable,
+    input  logic                                  pwrite,
+    input  logic                   [        31:0] pwdata,
+    input  logic                   [         3:0] pstrb,
+    input  logic                   [         2:0] pprot,
+    output logic                   [        31:0] prdata,
+    output logic                                  pready,
+    output logic                                  pslverr,
+    output logic                                  irq
+);
+
+  import hbl_xgtc_pkg::*;
+
+  localparam int unsigned LANES = W / 32;
+  localparam int unsigned MESSAGE_BITS = PLOAM_BYTES * 8;
+
+  // line reset
+
+  logic line_rst_n;
+
+  hbl_reset_sync u_line_reset_sync (
+      .clk       (clk_line),
+      .rst_n     (rst_line_n),
+      .rst_sync_n(line_rst_n)
+  );
+
+  // frame parser
+
+  hbl_xgtc_frame_t                frame;
+  hbl_xgtc_unit_t                 unit;
+  hbl_xgtc_pay_side_t             pay_side;
+  logic               [    W-1:0] pay_data;
+  logic               [LANES-1:0] pay_keep;
+  logic               [LANES-1:0] pay_errored;
+  hbl_parse_event_t               parse_events;
+
+  hbl_xgtc_ds_parse #(
+      .Cfg(Cfg)
+  ) u_ds_parse (
+      .clk        (clk_line),
+      .rst_n      (line_rst_n),
+      .ds_tvalid  (s_ds_tvalid),
+      .ds_tdata   (s_ds_tdata),
+      .ds_tlast   (s_ds_tlast),
+      .ds_tuser   (s_ds_tuser),
+      .frame      (frame),
+      .unit       (unit),
+      .pay_side   (pay_side),
+      .pay_data   (pay_data),
+      .pay_keep   (pay_keep),
+      .pay_errored(pay_errored),
+      .events     (parse_events)
+  );
+
+  // PLOAM receive
+
+  logic                [                     ONU_ID_BITS-1:0] onu_id;
+  logic                                                       onu_id_valid;
+  logic                                                       ploam_rd_en;
+  logic                [ hbl_xgtc_regs_pkg::RX_WORD_BITS-1:0] ploam_rd_word;
+  logic                                                       ploam_rd_valid;
+  logic                [                                31:0] ploam_rd_data;
+  logic                                                       ploam_pop;
+  logic                [hbl_xgtc_regs_pkg::RX_COUNT_BITS-1:0] ploam_count;
+  hbl_ploam_rx_event_t                                        ploam_rx_events;
+
+  hbl_xgtc_ploam_rx #(
+      .Cfg(Cfg)
+  ) u_ploam_rx (
+      .clk         (clk_line),
+      .rst_n       (line_rst_n),
+      .frame       (frame),
+      .unit        (unit),
+      .onu_id      (onu_id),
+      .onu_id_valid(onu_id_valid),
+      .rd_en       (ploam_rd_en),
+      .rd_word     (ploam_rd_word),
+      .rd_valid    (ploam_rd_valid),
+      .rd_data     (ploam_rd_data),
+      .pop         (ploam_pop),
+      .count       (ploam_count),
+      .events      (ploam_rx_events)
+  );
+
+  // XGEM delineation
+
+  hbl_port_entry_t    [Cfg.xgem_ports-1:0] port_table;
+  hbl_xgem_rx_event_t                      xgem_rx_events;
+
+  hbl_xgem_rx #(
+      .Cfg    (Cfg),
+      .tuser_t(xgem_tuser_t)
+  ) u_xgem_rx (
+      .clk        (clk_line),
+      .rst_n      (line_rst_n),
+      .frame      (frame),
+      .pay_side   (pay_side),
+      .pay_data   (pay_data),
+      .pay_keep   (pay_keep),
+      .pay_errored(pay_errored),
+      .port_table (port_table),
+      .m_tvalid   (m_xgem_tvalid),
+      .m_tdata    (m_xgem_tdata),
+      .m_tkeep    (m_xgem_tkeep),
+      .m_tlast    (m_xgem_tlast),
+      .m_tuser    (m_xgem_tuser),
+      .events     (xgem_rx_events)
+  );
+
+  // registers
+
+  // read by the bandwidth map and the upstream framer once they are built
+  /* verilator lint_off UNUSEDSIGNAL */
+  hbl_alloc_entry_t [Cfg.alloc_ids-1:0] alloc_table;
+  logic [hbl_xgtc_regs_pkg::FEC_PROFILES-1:0] fec_on;
+  logic [hbl_xgtc_regs_pkg::RANDOM_RANGE_BITS-1:0] random_range;
+  logic [31:0] random_seed;
+  logic random_seed_load;
+  logic [IND_BITS-1:0] ind;
+  logic [MESSAGE_BITS-1:0] ploam_tx_message;
+  logic ploam_tx_push;
+  logic [MESSAGE_BITS-1:0] ploam_default;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hbl_bwmap_event_t bwmap_events;
+  logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count;
+
+  hbl_xgtc_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .pclk            (pclk),
+      .presetn         (presetn),
+      .paddr           (paddr),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .clk_line        (clk_line),
+      .rst_line_n      (line_rst_n),
+      .onu_id          (onu_id),
+      .onu_id_valid    (onu_id_valid),
+      .alloc_table     (alloc_table),
+      .port_table      (port_table),
+      .ploam_rd_en     (ploam_rd_en),
+      .ploam_rd_word   (ploam_rd_word),
+      .ploam_rd_valid  (ploam_rd_valid),
+      .ploam_rd_data   (ploam_rd_data),
+      .ploam_pop       (ploam_pop),
+      .ploam_count     (ploam_count),
+      .parse_events    (parse_events),
+      .bwmap_events    (bwmap_events),
+      .ploam_rx_events (ploam_rx_events),
+      .xgem_rx_events  (xgem_rx_events),
+      .fec_on          (fec_on),
+      .random_range    (random_range),
+      .random_seed     (random_seed),
+      .random_seed_load(random_seed_load),
+      .ind             (ind),
+      .ploam_tx_message(ploam_tx_message),
+      .ploam_tx_push   (ploam_tx_push),
+      .ploam_default   (ploam_default),
+      .ploam_tx_count  (ploam_tx_count)
+  );
+
+  // bandwidth map and upstream, not yet built: no grant, payload or request
+
+  assign bwmap_events    = '0;
+  assign ploam_tx_count  = '0;
+  assign grant_req_valid = 1'b0;
+  assign grant_req       = '0;
+  assign m_us_tvalid     = 1'b0;
+  assign m_us_tdata      = '0;
+  assign m_us_tkeep      = '0;
+  assign m_us_tlast      = 1'b0;
+  assign sdu_req_valid   = 1'b0;
+  assign sdu_req         = '0;
+  assign s_sdu_tready    = 1'b0;
+
+`ifndef SYNTHESIS
+  ap_xgem_quiet_in_reset :
+  assert property (@(posedge clk_line) !line_rst_n |-> !m_xgem_tvalid)
+  else $error("XGEM stream valid while the line domain is in reset");
+`endif
+
+endmodule
