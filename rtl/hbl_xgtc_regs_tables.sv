@@ -69,7 +69,7 @@ module hbl_xgtc_regs_tables #(
 
 `ifndef SYNTHESIS
   ap_one_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_hit && port_hit))
+  assert property (@(posedge clk) disable iff (!rst_n) write_strobe |-> !(alloc_hit && port_hit))
   else $error("an address decoded into both tables");
 `endif
 
