@@ -1,0 +1,1186 @@
+module tb_xgtc_regs #(
+    parameter int unsigned BUILD = hbl_pkg::HBL_BUILD_XGSPON_W64
+);
+
+  import hbl_xgtc_regs_pkg::addr_t;
+  import hbl_xgtc_regs_pkg::data_t;
+
+  localparam hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::build_cfg(BUILD);
+  localparam int ALLOCS = Cfg.alloc_ids;
+  localparam int PORTS = Cfg.xgem_ports;
+  localparam int RX_DEPTH = Cfg.ploam_rx_depth;
+  localparam int TX_DEPTH = Cfg.ploam_tx_depth;
+  localparam int MESSAGE_WORDS = 12;
+  localparam int MESSAGE_BITS = 384;
+  localparam int COUNTERS = 21;
+  localparam int IRQ_BITS = 12;
+
+  localparam int PCLK_HALF = 5000;
+  localparam int PCLK_PERIOD = 2 * PCLK_HALF;
+  localparam int LINE_HALF = (Cfg.width == 32) ? 1608 : 3215;
+  localparam int ACCESS_LIMIT = 100;
+  localparam int TIMEOUT_CYCLES = 64;
+  localparam int QUIET_CYCLES = 8;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+
+  // register map, typed in from the specification
+
+  localparam addr_t ID = 12'h000;
+  localparam addr_t BUILD_REG = 12'h004;
+  localparam addr_t CDC_STATUS = 12'h008;
+  localparam addr_t ONU_ID = 12'h100;
+  localparam addr_t IRQ_STATUS = 12'h104;
+  localparam addr_t IRQ_ENABLE = 12'h108;
+  localparam addr_t SNAPSHOT = 12'h10C;
+  localparam addr_t FEC_CTRL = 12'h110;
+  localparam addr_t RANDOM_DELAY = 12'h114;
+  localparam addr_t RANDOM_SEED = 12'h118;
+  localparam addr_t IND = 12'h11C;
+  localparam addr_t PLOAM_RX_STATUS = 12'h140;
+  localparam addr_t PLOAM_RX_POP = 12'h144;
+  localparam addr_t PLOAM_TX_CTRL = 12'h148;
+  localparam addr_t PLOAM_TX_STATUS = 12'h14C;
+  localparam addr_t PLOAM_RX_DATA = 12'h180;
+  localparam addr_t PLOAM_TX_DATA = 12'h200;
+  localparam addr_t PLOAM_DEFAULT = 12'h240;
+  localparam addr_t COUNTER_BASE = 12'h300;
+  localparam addr_t ALLOC_BASE = 12'h400;
+  localparam addr_t PORT_BASE = 12'h800;
+
+  localparam data_t ID_EXPECTED = 32'h4858_0010;
+  localparam data_t BUILD_EXPECTED = (32'(Cfg.ploam_tx_depth) << 27)
+      | (32'(Cfg.ploam_rx_depth) << 22) | (32'(Cfg.alloc_ids) << 16) | (32'(Cfg.max_allocs) << 8)
+      | 32'(Cfg.xgem_ports);
+  localparam data_t ONU_ID_MASK = 32'h8000_03FF;
+  localparam data_t ALLOC_MASK = 32'h8001_3FFF;
+  localparam data_t PORT_MASK = 32'h8001_FFFF;
+
+  // interrupt bits
+  localparam int HLEND_FAIL = 0;
+  localparam int PLOAM_RECEIVED = 1;
+  localparam int PLOAM_ERRORED = 2;
+  localparam int PLOAM_RX_OVERFLOW = 3;
+  localparam int ALLOC_FAIL = 4;
+  localparam int CHAIN_ORPHAN = 5;
+  localparam int FWI = 6;
+  localparam int BURST_DROPPED = 7;
+  localparam int ALLOCS_DROPPED = 8;
+  localparam int XGEM_LOSS = 9;
+  localparam int XGEM_ERRORED = 10;
+  localparam int PLOAM_TX_REFUSED = 11;
+
+  // clocks and resets
+
+  // every delay in this testbench is positive
+  /* verilator lint_off ZERODLY */
+
+  logic pclk;
+  logic clk_line;
+  bit   line_stopped;
+  logic presetn;
+  logic line_reset_n;
+  logic rst_line_n;
+
+  initial begin
+    pclk = 1'b0;
+    forever #(PCLK_HALF) pclk = ~pclk;
+  end
+
+  initial begin
+    clk_line = 1'b0;
+    forever begin
+      #(LINE_HALF);
+      if (!line_stopped) clk_line = ~clk_line;
+    end
+  end
+
+  // the line reset reaches the block through the synchronizer of the top
+  hbl_reset_sync u_line_reset_sync (
+      .clk       (clk_line),
+      .rst_n     (line_reset_n),
+      .rst_sync_n(rst_line_n)
+  );
+
+  // device under test
+
+  logic                              [            11:0] paddr;
+  logic                                                 psel;
+  logic                                                 penable;
+  logic                                                 pwrite;
+  logic                              [            31:0] pwdata;
+  logic                              [             3:0] pstrb;
+  logic                              [            31:0] prdata;
+  logic                                                 pready;
+  logic                                                 pslverr;
+  logic                                                 irq;
+  logic                              [             9:0] onu_id;
+  logic                                                 onu_id_valid;
+  hbl_xgtc_pkg::hbl_alloc_entry_t    [      ALLOCS-1:0] alloc_table;
+  hbl_xgtc_pkg::hbl_port_entry_t     [       PORTS-1:0] port_table;
+  logic                                                 ploam_rd_en;
+  logic                              [             3:0] ploam_rd_word;
+  logic                                                 ploam_rd_valid;
+  logic                              [            31:0] ploam_rd_data;
+  logic                                                 ploam_pop;
+  logic                              [             4:0] ploam_count;
+  hbl_xgtc_pkg::hbl_parse_event_t                       parse_events;
+  hbl_xgtc_pkg::hbl_bwmap_event_t                       bwmap_events;
+  hbl_xgtc_pkg::hbl_ploam_rx_event_t                    ploam_rx_events;
+  hbl_xgtc_pkg::hbl_xgem_rx_event_t                     xgem_rx_events;
+  logic                              [             3:0] fec_on;
+  logic                              [            15:0] random_range;
+  logic                              [            31:0] random_seed;
+  logic                                                 random_seed_load;
+  logic                              [             8:0] ind;
+  logic                              [MESSAGE_BITS-1:0] ploam_tx_message;
+  logic                                                 ploam_tx_push;
+  logic                              [MESSAGE_BITS-1:0] ploam_default;
+  logic                              [             3:0] ploam_tx_count;
+
+  hbl_xgtc_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .pclk            (pclk),
+      .presetn         (presetn),
+      .paddr           (paddr),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (3'b000),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .clk_line        (clk_line),
+      .rst_line_n      (rst_line_n),
+      .onu_id          (onu_id),
+      .onu_id_valid    (onu_id_valid),
+      .alloc_table     (alloc_table),
+      .port_table      (port_table),
+      .ploam_rd_en     (ploam_rd_en),
+      .ploam_rd_word   (ploam_rd_word),
+      .ploam_rd_valid  (ploam_rd_valid),
+      .ploam_rd_data   (ploam_rd_data),
+      .ploam_pop       (ploam_pop),
+      .ploam_count     (ploam_count),
+      .parse_events    (parse_events),
+      .bwmap_events    (bwmap_events),
+      .ploam_rx_events (ploam_rx_events),
+      .xgem_rx_events  (xgem_rx_events),
+      .fec_on          (fec_on),
+      .random_range    (random_range),
+      .random_seed     (random_seed),
+      .random_seed_load(random_seed_load),
+      .ind             (ind),
+      .ploam_tx_message(ploam_tx_message),
+      .ploam_tx_push   (ploam_tx_push),
+      .ploam_default   (ploam_default),
+      .ploam_tx_count  (ploam_tx_count)
+  );
+
+  // failure reporting and watchdog
+
+  function automatic void fail(string message);
+    $display("%0t FAIL %s", $time, message);
+    $fatal(1, "tb_xgtc_regs failed");
+  endfunction
+
+  longint pclk_cycles;
+
+  initial begin
+    pclk_cycles = 0;
+    forever begin
+      @(posedge pclk);
+      pclk_cycles++;
+      if (pclk_cycles > WATCHDOG_CYCLES) fail("watchdog expired");
+    end
+  end
+
+  function automatic data_t random_word();
+    return $urandom();
+  endfunction
+
+  // register model
+
+  data_t m_onu_id;
+  data_t m_fec;
+  data_t m_range;
+  data_t m_seed;
+  data_t m_ind;
+  data_t m_irq_enable;
+  data_t m_staged[MESSAGE_WORDS];
+  data_t m_default[MESSAGE_WORDS];
+  data_t m_alloc[ALLOCS];
+  data_t m_port[PORTS];
+
+  function automatic void model_line_reset();
+    m_onu_id     = '0;
+    m_fec        = '0;
+    m_range      = '0;
+    m_seed       = 32'd1;
+    m_ind        = '0;
+    m_irq_enable = '0;
+    foreach (m_staged[i]) m_staged[i] = '0;
+    foreach (m_default[i]) m_default[i] = '0;
+    foreach (m_alloc[i]) m_alloc[i] = '0;
+    foreach (m_port[i]) m_port[i] = '0;
+  endfunction
+
+  function automatic bit in_range(addr_t addr, addr_t base, int words);
+    return addr >= base && addr < base + addr_t'(4 * words);
+  endfunction
+
+  function automatic int index_of(addr_t addr, addr_t base);
+    return (int'(addr) - int'(base)) / 4;
+  endfunction
+
+  // the configuration registers whose value the model knows exactly
+  function automatic bit is_model_register(addr_t addr);
+    return addr inside {ONU_ID, IRQ_ENABLE, FEC_CTRL, RANDOM_DELAY, RANDOM_SEED, IND} || in_range(
+        addr, PLOAM_TX_DATA, MESSAGE_WORDS) || in_range(addr, PLOAM_DEFAULT, MESSAGE_WORDS) ||
+        in_range(addr, ALLOC_BASE, ALLOCS) || in_range(addr, PORT_BASE, PORTS);
+  endfunction
+
+  function automatic void model_write(addr_t addr, data_t data);
+    case (addr)
+      ONU_ID: m_onu_id = data & ONU_ID_MASK;
+      IRQ_ENABLE: m_irq_enable = data & 32'h0000_0FFF;
+      FEC_CTRL: m_fec = data & 32'h0000_000F;
+      RANDOM_DELAY: m_range = data & 32'h0000_FFFF;
+      RANDOM_SEED: m_seed = (data == 0) ? 32'd1 : data;
+      IND: m_ind = data & 32'h0000_00FF;
+      PLOAM_TX_CTRL: if (data[1]) m_default = m_staged;
+      default: begin
+        if (in_range(addr, PLOAM_TX_DATA, MESSAGE_WORDS))
+          m_staged[index_of(addr, PLOAM_TX_DATA)] = data;
+        if (in_range(addr, ALLOC_BASE, ALLOCS))
+          m_alloc[index_of(addr, ALLOC_BASE)] = data & ALLOC_MASK;
+        if (in_range(addr, PORT_BASE, PORTS)) m_port[index_of(addr, PORT_BASE)] = data & PORT_MASK;
+      end
+    endcase
+  endfunction
+
+  function automatic data_t model_read(addr_t addr);
+    data_t value;
+    value = '0;
+    case (addr)
+      ONU_ID: value = m_onu_id;
+      IRQ_ENABLE: value = m_irq_enable;
+      FEC_CTRL: value = m_fec;
+      RANDOM_DELAY: value = m_range;
+      RANDOM_SEED: value = m_seed;
+      IND: value = m_ind;
+      default: begin
+        if (in_range(addr, PLOAM_TX_DATA, MESSAGE_WORDS))
+          value = m_staged[index_of(addr, PLOAM_TX_DATA)];
+        if (in_range(addr, PLOAM_DEFAULT, MESSAGE_WORDS))
+          value = m_default[index_of(addr, PLOAM_DEFAULT)];
+        if (in_range(addr, ALLOC_BASE, ALLOCS)) value = m_alloc[index_of(addr, ALLOC_BASE)];
+        if (in_range(addr, PORT_BASE, PORTS)) value = m_port[index_of(addr, PORT_BASE)];
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [MESSAGE_BITS-1:0] message_of(data_t words[MESSAGE_WORDS]);
+    logic [MESSAGE_BITS-1:0] message;
+    for (int k = 0; k < MESSAGE_WORDS; k++) message[MESSAGE_BITS-1-32*k-:32] = words[k];
+    return message;
+  endfunction
+
+  // the outputs follow the registers
+  task automatic check_outputs();
+    if (onu_id != m_onu_id[9:0] || onu_id_valid != m_onu_id[31]) fail("onu_id output");
+    if (fec_on != m_fec[3:0]) fail("fec_on output");
+    if (random_range != m_range[15:0]) fail("random_range output");
+    if (random_seed != m_seed) fail("random_seed output");
+    if (ind != {1'b0, m_ind[7:0]}) fail("ind output");
+    if (ploam_tx_message != message_of(m_staged)) fail("ploam_tx_message output");
+    if (ploam_default != message_of(m_default)) fail("ploam_default output");
+    for (int a = 0; a < ALLOCS; a++) begin
+      if (alloc_table[a].valid != m_alloc[a][31] || alloc_table[a].alloc_id != m_alloc[a][13:0]
+          || alloc_table[a].random_delay != m_alloc[a][16])
+        fail($sformatf("alloc_table[%0d]", a));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_table[p].valid != m_port[p][31] || port_table[p].port_id != m_port[p][15:0]
+          || port_table[p].omci != m_port[p][16])
+        fail($sformatf("port_table[%0d]", p));
+    end
+  endtask
+
+  // PLOAM receive FIFO, answering two cycles after each read
+
+  typedef struct {
+    bit                      errored;
+    logic [50:0]             sfc;
+    logic [MESSAGE_BITS-1:0] message;
+  } ploam_t;
+
+  ploam_t       rx_fifo   [$];
+  int           pops_seen;
+  logic   [1:0] rd_pipe;
+  logic   [3:0] rd_word_q;
+
+  function automatic data_t rx_word(ploam_t entry, int word);
+    data_t value;
+    if (word < MESSAGE_WORDS) value = entry.message[MESSAGE_BITS-1-32*word-:32];
+    else if (word == MESSAGE_WORDS) value = {entry.errored, 12'd0, entry.sfc[50:32]};
+    else value = entry.sfc[31:0];
+    return value;
+  endfunction
+
+  // the head is undefined when the FIFO is empty, and the data between
+  // answers is too, so both are given as garbage
+  always @(posedge clk_line or negedge rst_line_n) begin
+    if (!rst_line_n) begin
+      rd_pipe <= '0;
+      rx_fifo.delete();
+      ploam_count <= '0;
+    end else begin
+      rd_pipe   <= {rd_pipe[0], ploam_rd_en};
+      rd_word_q <= ploam_rd_word;
+      if (rd_pipe[0] && rx_fifo.size() > 0) ploam_rd_data <= rx_word(rx_fifo[0], int'(rd_word_q));
+      else ploam_rd_data <= random_word();
+      if (ploam_pop) begin
+        pops_seen++;
+        if (rx_fifo.size() > 0) void'(rx_fifo.pop_front());
+        ploam_count <= 5'(rx_fifo.size());
+      end
+    end
+  end
+
+  assign ploam_rd_valid = rd_pipe[1];
+
+  task automatic push_rx(ploam_t entry);
+    @(posedge clk_line);
+    #1;
+    rx_fifo.push_back(entry);
+    ploam_count = 5'(rx_fifo.size());
+  endtask
+
+  function automatic ploam_t random_ploam();
+    ploam_t entry;
+    entry.errored = 1'($urandom_range(0, 1));
+    entry.sfc     = 51'({$urandom(), $urandom()});
+    for (int k = 0; k < MESSAGE_WORDS; k++) entry.message[32*k+:32] = $urandom();
+    return entry;
+  endfunction
+
+  // PLOAM transmit FIFO fill and pushes
+
+  int                      pushes_seen;
+  int                      seed_loads;
+  logic [MESSAGE_BITS-1:0] pushed;
+
+  always @(posedge clk_line) begin
+    if (rst_line_n && ploam_tx_push) begin
+      pushes_seen++;
+      pushed = ploam_tx_message;
+    end
+    if (rst_line_n && random_seed_load) seed_loads++;
+  end
+
+  // events and their expected counts
+
+  localparam int EVENT_FIELDS = 21;
+
+  bit                             events_on;
+  int unsigned                    event_percent;
+  longint                         expected_counts[COUNTERS];
+  logic        [EVENT_FIELDS-1:0] forced_events;
+
+  // event field k feeds counter k, in the order of the counter table
+  task automatic drive_event_fields(logic [EVENT_FIELDS-1:0] fields);
+    parse_events <= '{frame_ok: fields[0], hlend_corrected: fields[1], hlend_fail: fields[2]};
+    bwmap_events <= '{
+        alloc_corrected: fields[3],
+        alloc_fail: fields[4],
+        alloc_matched: fields[5],
+        chain_orphan: fields[6],
+        fwi: fields[7],
+        burst_dropped: fields[8],
+        allocs_dropped: fields[9]
+    };
+    ploam_rx_events <= '{received: fields[10], errored: fields[11], dropped_full: fields[12]};
+    xgem_rx_events <= '{
+        frame_delivered: fields[13],
+        frame_errored: fields[14],
+        frame_idle: fields[15],
+        frame_other_port: fields[16],
+        hdr_corrected: fields[17],
+        loss_hec: fields[18],
+        loss_errored: fields[19],
+        loss_pli: fields[20]
+    };
+  endtask
+
+  always @(posedge clk_line or negedge rst_line_n) begin
+    if (!rst_line_n) begin
+      drive_event_fields('0);
+      foreach (expected_counts[i]) expected_counts[i] = 0;
+    end else begin
+      logic [EVENT_FIELDS-1:0] fields;
+      fields = forced_events;
+      if (events_on) begin
+        for (int k = 0; k < EVENT_FIELDS; k++) begin
+          if ($urandom_range(0, 99) < event_percent) fields[k] = 1'b1;
+        end
+      end
+      for (int k = 0; k < EVENT_FIELDS; k++) if (fields[k]) expected_counts[k]++;
+      drive_event_fields(fields);
+    end
+  end
+
+  // interrupt bits of each event field, from the event table
+  function automatic logic [IRQ_BITS-1:0] irq_of_field(int field);
+    logic [IRQ_BITS-1:0] bits;
+    bits = '0;
+    case (field)
+      2: bits[HLEND_FAIL] = 1'b1;
+      4: bits[ALLOC_FAIL] = 1'b1;
+      6: bits[CHAIN_ORPHAN] = 1'b1;
+      7: bits[FWI] = 1'b1;
+      8: bits[BURST_DROPPED] = 1'b1;
+      9: bits[ALLOCS_DROPPED] = 1'b1;
+      10: bits[PLOAM_RECEIVED] = 1'b1;
+      11: bits[PLOAM_ERRORED] = 1'b1;
+      12: bits[PLOAM_RX_OVERFLOW] = 1'b1;
+      14: bits[XGEM_ERRORED] = 1'b1;
+      18, 19, 20: bits[XGEM_LOSS] = 1'b1;
+      default: bits = '0;
+    endcase
+    return bits;
+  endfunction
+
+  // APB master
+
+  typedef enum {
+    RESULT_OK,
+    RESULT_ERROR,
+    RESULT_ABORTED
+  } result_e;
+
+  bit      apb_abort;
+  result_e last_result;
+  data_t   last_rdata;
+  int      last_cycles;
+  int      count_ok;
+  int      count_error;
+
+  // inputs change one step after the clock edge, outputs are sampled at it
+  task automatic apb_transfer(input bit write, input addr_t addr, input data_t data,
+                              input logic [3:0] strb = 4'hF);
+    #1;
+    psel        = 1'b1;
+    penable     = 1'b0;
+    pwrite      = write;
+    paddr       = addr;
+    pwdata      = data;
+    pstrb       = strb;
+    last_rdata  = '0;
+    last_cycles = 0;
+    last_result = RESULT_ABORTED;
+    @(posedge pclk);
+    if (!apb_abort) begin
+      #1;
+      penable = 1'b1;
+      forever begin
+        @(posedge pclk);
+        if (apb_abort) break;
+        last_cycles++;
+        if (pready) begin
+          last_rdata  = prdata;
+          last_result = pslverr ? RESULT_ERROR : RESULT_OK;
+          break;
+        end
+        if (last_cycles > ACCESS_LIMIT) fail($sformatf("access to 0x%03h hung", addr));
+      end
+    end
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (last_result == RESULT_OK) count_ok++;
+    if (last_result == RESULT_ERROR) count_error++;
+    if (last_result == RESULT_ERROR && last_rdata != 0) fail("error response with read data");
+  endtask
+
+  // an access that must complete normally, with the model kept up to date
+  task automatic write_ok(addr_t addr, data_t data);
+    apb_transfer(1'b1, addr, data);
+    if (last_result != RESULT_OK) fail($sformatf("write 0x%03h failed", addr));
+    model_write(addr, data);
+  endtask
+
+  task automatic read_ok(addr_t addr, output data_t data);
+    apb_transfer(1'b0, addr, '0);
+    if (last_result != RESULT_OK) fail($sformatf("read 0x%03h failed", addr));
+    data = last_rdata;
+  endtask
+
+  task automatic read_check(addr_t addr, data_t expected);
+    data_t data;
+    read_ok(addr, data);
+    if (data != expected)
+      fail($sformatf("0x%03h read 0x%08h, expected 0x%08h", addr, data, expected));
+  endtask
+
+  task automatic refused(bit write, addr_t addr, logic [3:0] strb = 4'hF);
+    apb_transfer(write, addr, random_word(), strb);
+    if (last_result != RESULT_ERROR || last_cycles != 1)
+      fail($sformatf("0x%03h not refused at once", addr));
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge pclk);
+  endtask
+
+  task automatic line_idle(int cycles);
+    repeat (cycles) @(posedge clk_line);
+  endtask
+
+  // a random address among the model's registers
+  function automatic addr_t random_model_address();
+    addr_t addr;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: addr = ONU_ID;
+      1: addr = RANDOM_SEED;
+      2: addr = PLOAM_TX_DATA + addr_t'(4 * $urandom_range(0, MESSAGE_WORDS - 1));
+      3: addr = ALLOC_BASE + addr_t'(4 * $urandom_range(0, ALLOCS - 1));
+      4: addr = PORT_BASE + addr_t'(4 * $urandom_range(0, PORTS - 1));
+      default: addr = FEC_CTRL + addr_t'(4 * $urandom_range(0, 3));
+    endcase
+    return addr;
+  endfunction
+
+  // phases
+
+  task automatic check_reset_values();
+    read_check(ID, ID_EXPECTED);
+    read_check(BUILD_REG, BUILD_EXPECTED);
+    read_check(CDC_STATUS, '0);
+    read_check(ONU_ID, '0);
+    read_check(IRQ_STATUS, '0);
+    read_check(IRQ_ENABLE, '0);
+    read_check(SNAPSHOT, '0);
+    read_check(FEC_CTRL, '0);
+    read_check(RANDOM_DELAY, '0);
+    read_check(RANDOM_SEED, 32'd1);
+    read_check(IND, '0);
+    read_check(PLOAM_RX_STATUS, '0);
+    read_check(PLOAM_RX_POP, '0);
+    read_check(PLOAM_TX_CTRL, '0);
+    read_check(PLOAM_TX_STATUS, '0);
+    for (int k = 0; k < 14; k++) read_check(PLOAM_RX_DATA + addr_t'(4 * k), '0);
+    for (int k = 0; k < MESSAGE_WORDS; k++) begin
+      read_check(PLOAM_TX_DATA + addr_t'(4 * k), '0);
+      read_check(PLOAM_DEFAULT + addr_t'(4 * k), '0);
+    end
+    for (int k = 0; k < COUNTERS; k++) read_check(COUNTER_BASE + addr_t'(4 * k), '0);
+    for (int a = 0; a < ALLOCS; a++) read_check(ALLOC_BASE + addr_t'(4 * a), '0);
+    for (int p = 0; p < PORTS; p++) read_check(PORT_BASE + addr_t'(4 * p), '0);
+    if (irq) fail("irq after reset");
+    check_outputs();
+  endtask
+
+  task automatic decode_phase();
+    addr_t holes[$];
+    holes = '{
+        12'h00C,
+        12'h0FC,
+        12'h120,
+        12'h13C,
+        12'h150,
+        12'h17C,
+        12'h1B8,
+        12'h1FC,
+        12'h230,
+        12'h270,
+        12'h2FC,
+        12'h354,
+        12'h3FC,
+        12'h7FC,
+        12'hFFC
+    };
+    holes.push_back(ALLOC_BASE + addr_t'(4 * ALLOCS));
+    holes.push_back(PORT_BASE + addr_t'(4 * PORTS));
+    foreach (holes[i]) begin
+      refused(1'b0, holes[i]);
+      refused(1'b1, holes[i]);
+    end
+
+    // a write with a strobe clear changes nothing
+    refused(1'b1, ONU_ID, 4'h7);
+    refused(1'b1, PORT_BASE, 4'hE);
+    refused(1'b1, ID, 4'h1);
+    read_check(ONU_ID, m_onu_id);
+    read_check(PORT_BASE, m_port[0]);
+
+    // byte lanes of the address are ignored
+    write_ok(ONU_ID, 32'h8000_0155);
+    apb_transfer(1'b0, ONU_ID + 12'h3, '0);
+    if (last_result != RESULT_OK || last_rdata != m_onu_id) fail("byte address not ignored");
+
+    // writes to read-only registers are ignored, and write-only ones read 0
+    apb_transfer(1'b1, ID, 32'hFFFF_FFFF);
+    if (last_result != RESULT_OK) fail("write to ID refused");
+    read_check(ID, ID_EXPECTED);
+    apb_transfer(1'b1, PLOAM_RX_STATUS, 32'h1F);
+    if (last_result != RESULT_OK) fail("write to PLOAM_RX_STATUS refused");
+    apb_transfer(1'b1, COUNTER_BASE + 12'h10, 32'hFFFF_FFFF);
+    if (last_result != RESULT_OK) fail("write to a counter refused");
+    apb_transfer(1'b1, PLOAM_DEFAULT, 32'hFFFF_FFFF);
+    if (last_result != RESULT_OK) fail("write to PLOAM_DEFAULT0 refused");
+    read_check(PLOAM_DEFAULT, m_default[0]);
+    read_check(COUNTER_BASE + 12'h10, '0);
+  endtask
+
+  task automatic fields_phase();
+    data_t seed_loads_before;
+
+    // every bit written 1 and then 0, unused bits read 0
+    for (int pass = 0; pass < 2; pass++) begin
+      data_t value;
+      value = pass == 0 ? 32'hFFFF_FFFF : 32'h0;
+      write_ok(ONU_ID, value);
+      write_ok(IRQ_ENABLE, value);
+      write_ok(FEC_CTRL, value);
+      write_ok(RANDOM_DELAY, value);
+      write_ok(IND, value);
+      read_check(ONU_ID, m_onu_id);
+      read_check(IRQ_ENABLE, m_irq_enable);
+      read_check(FEC_CTRL, m_fec);
+      read_check(RANDOM_DELAY, m_range);
+      read_check(IND, m_ind);
+      check_outputs();
+    end
+    write_ok(IRQ_ENABLE, '0);
+
+    // seed 0 is stored as 1, and every write loads the generator once
+    seed_loads_before = seed_loads;
+    write_ok(RANDOM_SEED, 32'h1234_5678);
+    read_check(RANDOM_SEED, 32'h1234_5678);
+    write_ok(RANDOM_SEED, '0);
+    read_check(RANDOM_SEED, 32'd1);
+    if (seed_loads - seed_loads_before != 2) fail("random seed loads");
+    check_outputs();
+
+    // random values
+    for (int i = 0; i < 200; i++) begin
+      addr_t addr;
+      addr = random_model_address();
+      if ($urandom_range(0, 1) == 1) write_ok(addr, random_word());
+      else read_check(addr, model_read(addr));
+    end
+    check_outputs();
+  endtask
+
+  // an entry is seen by the lookup either whole before a write or whole
+  // after it, and the new entry is in place once the write has completed
+  int    watch_alloc;
+  int    watch_port;
+  data_t watch_old;
+  data_t watch_new;
+
+  initial begin
+    watch_alloc = -1;
+    watch_port  = -1;
+    forever begin
+      @(posedge clk_line);
+      if (watch_alloc >= 0) begin
+        data_t seen;
+        seen = {
+          alloc_table[watch_alloc].valid,
+          14'd0,
+          alloc_table[watch_alloc].random_delay,
+          2'd0,
+          alloc_table[watch_alloc].alloc_id
+        };
+        if (seen != watch_old && seen != watch_new)
+          fail($sformatf("alloc entry %0d seen as 0x%08h", watch_alloc, seen));
+      end
+      if (watch_port >= 0) begin
+        data_t seen;
+        seen = {
+          port_table[watch_port].valid,
+          14'd0,
+          port_table[watch_port].omci,
+          port_table[watch_port].port_id
+        };
+        if (seen != watch_old && seen != watch_new)
+          fail($sformatf("port entry %0d seen as 0x%08h", watch_port, seen));
+      end
+    end
+  end
+
+  task automatic table_phase();
+    for (int a = 0; a < ALLOCS; a++) write_ok(ALLOC_BASE + addr_t'(4 * a), random_word());
+    for (int p = 0; p < PORTS; p++) write_ok(PORT_BASE + addr_t'(4 * p), random_word());
+    for (int a = 0; a < ALLOCS; a++) read_check(ALLOC_BASE + addr_t'(4 * a), m_alloc[a]);
+    for (int p = 0; p < PORTS; p++) read_check(PORT_BASE + addr_t'(4 * p), m_port[p]);
+    check_outputs();
+
+    // every field of an entry changes in one write
+    for (int i = 0; i < 100; i++) begin
+      bit    alloc;
+      int    index;
+      addr_t addr;
+      data_t value;
+      alloc = 1'($urandom_range(0, 1));
+      index = alloc ? $urandom_range(0, ALLOCS - 1) : $urandom_range(0, PORTS - 1);
+      addr = alloc ? ALLOC_BASE + addr_t'(4 * index) : PORT_BASE + addr_t'(4 * index);
+      value = ~model_read(addr) & (alloc ? ALLOC_MASK : PORT_MASK);
+      watch_old = model_read(addr);
+      watch_new = value;
+      if (alloc) watch_alloc = index;
+      else watch_port = index;
+      write_ok(addr, value);
+      check_outputs();
+      line_idle(2);
+      watch_alloc = -1;
+      watch_port  = -1;
+    end
+  endtask
+
+  task automatic read_counters(output data_t values[COUNTERS]);
+    for (int k = 0; k < COUNTERS; k++) read_ok(COUNTER_BASE + addr_t'(4 * k), values[k]);
+  endtask
+
+  task automatic snapshot_phase();
+    data_t  values [COUNTERS];
+    data_t  again  [COUNTERS];
+    longint earlier[COUNTERS];
+    longint after  [COUNTERS];
+
+    // quiet: the snapshot holds every event counted
+    for (int round = 0; round < 3; round++) begin
+      event_percent = 20 + 20 * round;
+      events_on     = 1'b1;
+      line_idle($urandom_range(50, 400));
+      events_on = 1'b0;
+      line_idle(8);
+      write_ok(SNAPSHOT, 32'h1);
+      read_counters(values);
+      for (int k = 0; k < COUNTERS; k++) begin
+        if (longint'(values[k]) != expected_counts[k])
+          fail($sformatf("counter %0d read %0d, expected %0d", k, values[k], expected_counts[k]));
+      end
+    end
+
+    // later events do not reach the registers before the next snapshot
+    events_on = 1'b1;
+    line_idle(200);
+    events_on = 1'b0;
+    read_counters(again);
+    foreach (again[k]) if (again[k] != values[k]) fail($sformatf("counter %0d moved", k));
+
+    // writing 0 takes no snapshot
+    write_ok(SNAPSHOT, 32'h0);
+    read_counters(again);
+    foreach (again[k]) if (again[k] != values[k]) fail($sformatf("counter %0d moved on 0", k));
+
+    // with events during the write, each count lies between its values
+    // before and after the write
+    for (int round = 0; round < 10; round++) begin
+      events_on = 1'b1;
+      line_idle($urandom_range(0, 30));
+      earlier = expected_counts;
+      write_ok(SNAPSHOT, 32'h1);
+      after     = expected_counts;
+      events_on = 1'b0;
+      read_counters(values);
+      for (int k = 0; k < COUNTERS; k++) begin
+        if (longint'(values[k]) < earlier[k] || longint'(values[k]) > after[k])
+          fail($sformatf(
+               "counter %0d read %0d outside %0d to %0d", k, values[k], earlier[k], after[k]));
+      end
+    end
+    event_percent = 0;
+  endtask
+
+  task automatic irq_phase();
+    data_t status;
+
+    line_idle(8);
+    write_ok(IRQ_STATUS, 32'hFFF);
+    read_check(IRQ_STATUS, '0);
+
+    // each event field sets exactly its bit
+    for (int field = 0; field < EVENT_FIELDS; field++) begin
+      logic [IRQ_BITS-1:0] bits;
+      bits = irq_of_field(field);
+      write_ok(IRQ_ENABLE, 32'(bits));
+      @(posedge clk_line);
+      #1 forced_events = EVENT_FIELDS'(1) << field;
+      @(posedge clk_line);
+      #1 forced_events = '0;
+      line_idle(6);
+      read_check(IRQ_STATUS, 32'(bits));
+      idle(4);
+      if (irq != (bits != 0)) fail($sformatf("irq %0d after event field %0d", irq, field));
+
+      // a write of 0 clears nothing, and writing 1 clears the bit
+      write_ok(IRQ_STATUS, '0);
+      read_check(IRQ_STATUS, 32'(bits));
+      write_ok(IRQ_STATUS, 32'(bits));
+      read_check(IRQ_STATUS, '0);
+      idle(4);
+      if (irq) fail("irq high after clear");
+    end
+
+    // a masked event is kept in the status without raising irq
+    write_ok(IRQ_ENABLE, '0);
+    forced_events[2] = 1'b1;
+    line_idle(2);
+    forced_events = '0;
+    line_idle(6);
+    read_check(IRQ_STATUS, 32'h1);
+    idle(4);
+    if (irq) fail("irq high for a masked event");
+    write_ok(IRQ_ENABLE, 32'h1);
+    idle(4);
+    if (!irq) fail("irq low once unmasked");
+
+    // an event that keeps arriving through the clearing write keeps its bit
+    forced_events[18] = 1'b1;
+    line_idle(4);
+    write_ok(IRQ_STATUS, 32'hFFF);
+    forced_events = '0;
+    line_idle(6);
+    read_ok(IRQ_STATUS, status);
+    if (status != (32'h1 << XGEM_LOSS)) fail($sformatf("race left IRQ_STATUS 0x%03h", status));
+    write_ok(IRQ_STATUS, 32'hFFF);
+
+    // an event whose last pulse lands in the cycle of the clearing write
+    // keeps its bit; the event stops once the line side has taken the write
+    for (int field = 0; field < EVENT_FIELDS; field++) begin
+      logic [IRQ_BITS-1:0] bits;
+      bits = irq_of_field(field);
+      if (bits == 0) continue;
+      @(posedge clk_line);
+      #1 forced_events = EVENT_FIELDS'(1) << field;
+      line_idle(4);
+      fork
+        write_ok(IRQ_STATUS, 32'hFFF);
+        begin
+          do begin
+            @(posedge clk_line);
+            #1;
+          end while (!dut.u_line.take);
+          forced_events = '0;
+        end
+      join
+      line_idle(6);
+      read_check(IRQ_STATUS, 32'(bits));
+      write_ok(IRQ_STATUS, 32'hFFF);
+      read_check(IRQ_STATUS, '0);
+    end
+    write_ok(IRQ_ENABLE, '0);
+  endtask
+
+  task automatic ploam_rx_phase();
+    ploam_t expected    [$];
+    int     pops_before;
+
+    read_check(PLOAM_RX_STATUS, '0);
+    for (int k = 0; k < 14; k++) read_check(PLOAM_RX_DATA + addr_t'(4 * k), '0);
+
+    // fill to the depth, then read each head whole and pop it
+    for (int i = 0; i < RX_DEPTH; i++) begin
+      ploam_t entry;
+      entry = random_ploam();
+      push_rx(entry);
+      expected.push_back(entry);
+    end
+    read_check(PLOAM_RX_STATUS, 32'(RX_DEPTH));
+    while (expected.size() > 0) begin
+      ploam_t head;
+      head = expected.pop_front();
+      for (int k = 0; k < MESSAGE_WORDS; k++)
+      read_check(PLOAM_RX_DATA + addr_t'(4 * k), head.message[MESSAGE_BITS-1-32*k-:32]);
+      read_check(PLOAM_RX_DATA + 12'h030, {head.errored, 12'd0, head.sfc[50:32]});
+      read_check(PLOAM_RX_DATA + 12'h034, head.sfc[31:0]);
+
+      // reading twice changes nothing
+      read_check(PLOAM_RX_DATA, head.message[MESSAGE_BITS-1-:32]);
+      read_check(PLOAM_RX_STATUS, 32'(expected.size() + 1));
+      pops_before = pops_seen;
+      write_ok(PLOAM_RX_POP, 32'h1);
+      if (pops_seen != pops_before + 1) fail("pop not seen once");
+      read_check(PLOAM_RX_STATUS, 32'(expected.size()));
+    end
+
+    // a pop of an empty FIFO or with bit 0 clear does nothing
+    pops_before = pops_seen;
+    write_ok(PLOAM_RX_POP, 32'hFFFF_FFFE);
+    if (pops_seen != pops_before) fail("pop with bit 0 clear");
+    write_ok(PLOAM_RX_POP, 32'h1);
+    read_check(PLOAM_RX_STATUS, '0);
+    for (int k = 0; k < 14; k++) read_check(PLOAM_RX_DATA + addr_t'(4 * k), '0);
+  endtask
+
+  task automatic ploam_tx_phase();
+    int pushes_before;
+
+    for (int k = 0; k < MESSAGE_WORDS; k++) write_ok(PLOAM_TX_DATA + addr_t'(4 * k), random_word());
+    for (int k = 0; k < MESSAGE_WORDS; k++) read_check(PLOAM_TX_DATA + addr_t'(4 * k), m_staged[k]);
+    check_outputs();
+
+    // send pushes the staged message once
+    pushes_before = pushes_seen;
+    write_ok(PLOAM_TX_CTRL, 32'h1);
+    if (pushes_seen != pushes_before + 1) fail("send not pushed once");
+    if (pushed != message_of(m_staged)) fail("pushed message");
+    check_outputs();
+
+    // default copies it whole, and both bits do both
+    write_ok(PLOAM_TX_CTRL, 32'h2);
+    if (pushes_seen != pushes_before + 1) fail("default pushed");
+    for (int k = 0; k < MESSAGE_WORDS; k++)
+      read_check(PLOAM_DEFAULT + addr_t'(4 * k), m_default[k]);
+    write_ok(PLOAM_TX_DATA + 12'h014, random_word());
+    write_ok(PLOAM_TX_CTRL, 32'h3);
+    if (pushes_seen != pushes_before + 2) fail("send with default not pushed");
+    check_outputs();
+
+    // the count reads back, and a send into a full FIFO is refused
+    for (int count = 0; count <= TX_DEPTH; count++) begin
+      @(posedge clk_line);
+      #1 ploam_tx_count = 4'(count);
+      read_check(PLOAM_TX_STATUS, 32'(count));
+    end
+    write_ok(IRQ_STATUS, 32'hFFF);
+    pushes_before = pushes_seen;
+    write_ok(PLOAM_TX_CTRL, 32'h1);
+    if (pushes_seen != pushes_before) fail("send into a full FIFO pushed");
+    line_idle(6);
+    read_check(IRQ_STATUS, 32'h1 << PLOAM_TX_REFUSED);
+    write_ok(IRQ_STATUS, 32'hFFF);
+    @(posedge clk_line);
+    #1 ploam_tx_count = 4'(TX_DEPTH - 1);
+    write_ok(PLOAM_TX_CTRL, 32'h1);
+    if (pushes_seen != pushes_before + 1) fail("send below the depth refused");
+    line_idle(6);
+    read_check(IRQ_STATUS, '0);
+    @(posedge clk_line);
+    #1 ploam_tx_count = '0;
+  endtask
+
+  // a random access whose outcome may be refused; a refused write has no
+  // effect and a completed one is applied
+  task automatic any_access();
+    addr_t addr;
+    data_t data;
+    addr = random_model_address();
+    data = random_word();
+    if ($urandom_range(0, 1) == 1) begin
+      apb_transfer(1'b1, addr, data);
+      if (last_result == RESULT_OK) model_write(addr, data);
+    end else begin
+      apb_transfer(1'b0, addr, '0);
+      if (last_result == RESULT_OK && last_rdata != model_read(addr))
+        fail($sformatf("read 0x%03h gave 0x%08h, model 0x%08h", addr, last_rdata, model_read(addr)
+             ));
+    end
+  endtask
+
+  task automatic line_reset_phase(int count);
+    for (int i = 0; i < count; i++) begin
+      int delay;
+      int duration;
+      delay    = $urandom_range(0, 30 * PCLK_PERIOD);
+      duration = $urandom_range(100, 200_000);
+      events_on = 1'b1;
+      event_percent = 10;
+      fork
+        begin
+          any_access();
+          any_access();
+        end
+        begin
+          #(delay);
+          line_reset_n = 1'b0;
+          @(negedge rst_line_n);
+          model_line_reset();
+          #(duration);
+          line_reset_n = 1'b1;
+        end
+      join
+
+      // an access in the first cycle after the reset ends, at the block
+      wait (rst_line_n);
+      @(posedge pclk);
+      any_access();
+      idle(QUIET_CYCLES + 1);
+      for (int k = 0; k < 4; k++) begin
+        addr_t addr;
+        addr = random_model_address();
+        read_check(addr, model_read(addr));
+      end
+      check_outputs();
+    end
+    events_on = 1'b0;
+
+    // refused during a long reset, with the APB registers still answering
+    line_reset_n = 1'b0;
+    @(negedge rst_line_n);
+    model_line_reset();
+    idle(2);
+    refused(1'b0, ONU_ID);
+    refused(1'b1, ONU_ID);
+    refused(1'b0, PORT_BASE);
+    refused(1'b0, PLOAM_RX_DATA);
+    read_check(CDC_STATUS, 32'h1);
+    read_check(ID, ID_EXPECTED);
+    if (irq) fail("irq high in line reset");
+
+    // and an access in the first cycle after the raw reset input rises
+    line_reset_n = 1'b1;
+    @(posedge pclk);
+    apb_transfer(1'b0, ONU_ID, '0);
+    if (last_result == RESULT_OK && last_rdata != 0) fail("ONU_ID after the line reset");
+    wait (rst_line_n);
+    idle(QUIET_CYCLES + 1);
+    read_check(CDC_STATUS, '0);
+    check_reset_values();
+  endtask
+
+  task automatic apb_reset_phase(int count);
+    for (int i = 0; i < count; i++) begin
+      addr_t addr;
+      data_t previous;
+      data_t value;
+      data_t after;
+      int    delay;
+      addr = random_model_address();
+      previous = model_read(addr);
+      value = random_word();
+      delay = $urandom_range(0, 20 * PCLK_PERIOD);
+      fork
+        apb_transfer(1'b1, addr, value);
+        begin
+          #(delay);
+          presetn   = 1'b0;
+          apb_abort = 1'b1;
+          #($urandom_range(100, 50_000));
+          if (irq) fail("irq high in APB reset");
+          presetn = 1'b1;
+        end
+      join
+      if (last_result == RESULT_OK) model_write(addr, value);
+      wait (presetn);
+      apb_abort = 1'b0;
+
+      // the first access after the reset completes normally
+      @(posedge pclk);
+      apb_transfer(1'b0, addr, '0);
+      if (last_result != RESULT_OK) fail("first access after an APB reset refused");
+      after = last_rdata;
+
+      // the cut write is applied at most once, and nothing else moved
+      model_write(addr, previous);
+      if (after != model_read(addr)) begin
+        model_write(addr, value);
+        if (after != model_read(addr))
+          fail($sformatf("0x%03h holds 0x%08h after a cut write", addr, after));
+      end
+      check_outputs();
+      write_ok(random_model_address(), random_word());
+    end
+  endtask
+
+  task automatic clock_stop_phase();
+    data_t value;
+    data_t status;
+    data_t old;
+
+    // a write to a stopped line domain times out and may land once later
+    value = random_word();
+    old = m_onu_id;
+    line_stopped = 1'b1;
+    idle(4);
+    apb_transfer(1'b1, ONU_ID, value);
+    if (last_result != RESULT_ERROR || last_cycles < TIMEOUT_CYCLES - 1
+        || last_cycles > TIMEOUT_CYCLES + 1)
+      fail($sformatf("stopped access ended after %0d cycles", last_cycles));
+    read_check(CDC_STATUS, 32'h6);
+    refused(1'b0, ONU_ID);
+    line_stopped = 1'b0;
+    for (int i = 0; i < 100; i++) begin
+      read_ok(CDC_STATUS, status);
+      if (!status[2]) break;
+      idle(10);
+    end
+    if (status[2]) fail("pending never cleared");
+    write_ok(CDC_STATUS, 32'h2);
+    read_check(CDC_STATUS, '0);
+    model_write(ONU_ID, value);
+    read_ok(ONU_ID, status);
+    if (status != m_onu_id && status != old) fail("timed-out write applied wrongly");
+    m_onu_id = status;
+    check_outputs();
+  endtask
+
+  // main sequence
+
+  initial begin
+    // a two-state simulator starts the reset synchronizers at random, so
+    // release them first to give every reset a real falling edge, with the
+    // checks off until then
+    $assertoff(0, dut);
+    presetn      = 1'b1;
+    line_reset_n = 1'b1;
+    line_stopped = 1'b0;
+    #(3 * PCLK_PERIOD);
+    presetn        = 1'b0;
+    line_reset_n   = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    apb_abort      = 1'b0;
+    events_on      = 1'b0;
+    event_percent  = 0;
+    forced_events  = '0;
+    ploam_tx_count = '0;
+    pops_seen      = 0;
+    pushes_seen    = 0;
+    seed_loads     = 0;
+    count_ok       = 0;
+    count_error    = 0;
+    model_line_reset();
+
+    #(PCLK_PERIOD);
+    $asserton(0, dut);
+    #(2 * PCLK_PERIOD + 1234);
+    presetn      = 1'b1;
+    line_reset_n = 1'b1;
+    idle(20);
+
+    check_reset_values();
+    decode_phase();
+    fields_phase();
+    table_phase();
+    snapshot_phase();
+    irq_phase();
+    ploam_rx_phase();
+    ploam_tx_phase();
+    line_reset_phase(20);
+    fields_phase();
+    apb_reset_phase(20);
+    clock_stop_phase();
+    snapshot_phase();
+    check_outputs();
+
+    $display("%0d accesses completed, %0d refused", count_ok, count_error);
+    $display("PASS tb_xgtc_regs");
+    $finish;
+  end
+
+endmodule
