@@ -1968,9 +1968,9 @@ is unassigned, the Alloc-ID and Port-ID tables are empty, the PLOAM receive
 FIFO is empty and the counters are 0. A frame in progress is abandoned. While
 the line domain is in reset ``m_xgem_tvalid``, ``sdu_req_valid`` and
 ``s_sdu_tready`` are 0, and the PHY's outputs hold the values given for
-``hbl_onu_phy``. After the release the framing sublayer takes the first XGTC
-frame that the PHY starts to deliver, and ignores beats of a frame whose
-first beat it did not see.
+``hbl_onu_phy``. The PHY delivers no frame until it has found sync again,
+long after both blocks have left reset, so the framing sublayer never sees
+part of a frame that began before the reset.
 
 An APB reset returns both APB slaves and their clock crossings to reset.
 The line domain of both blocks keeps running with its configuration, and the
@@ -2368,8 +2368,8 @@ register is ignored without error, and a write-only register reads 0.
    * - ``PLOAM_RX_DATA12``
      - 31
      - ``errored``
-     - a byte of the head message came from an uncorrectable codeword or
-       the message was cut by truncation
+     - the head message is marked errored, as described under Frame parser
+       and PLOAM receive
    * - ``PLOAM_RX_DATA12``
      - 18:0
      - ``sfc_hi``
