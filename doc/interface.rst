@@ -2084,7 +2084,7 @@ Errors and mode changes
 
    * - Case
      - Outcome
-   * - HLend uncorrectable
+   * - HLend uncorrectable, or in an uncorrectable codeword
      - The frame is dropped whole, so no allocation, PLOAM message or XGEM
        frame of it is used. HLEND_FAILS counts it and HLEND_FAIL is raised.
    * - allocation structure uncorrectable
@@ -2474,7 +2474,7 @@ the events counted before the write that took it.
      - HLends accepted after correction
    * - 0x308
      - ``HLEND_FAILS``
-     - frames dropped for an uncorrectable HLend
+     - frames dropped because their HLend was not accepted
    * - 0x30C
      - ``ALLOC_CORRECTED``
      - allocation structures accepted after correction
@@ -2552,7 +2552,7 @@ synchronizer.
      - Raised when
    * - 0
      - HLEND_FAIL
-     - a frame is dropped for an uncorrectable HLend
+     - a frame is dropped because its HLend was not accepted
    * - 1
      - PLOAM_RECEIVED
      - a PLOAM message is kept in the receive FIFO
