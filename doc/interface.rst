@@ -2456,9 +2456,9 @@ Counters
 
 Every counter is 32 bits, wraps at 2^32 and is cleared by a line reset.
 Writing 1 to ``SNAPSHOT.take`` copies every counter, in one line cycle, into
-the registers that software reads, so a set of reads is consistent. An
-event is counted a few line cycles after it occurs, and a snapshot includes
-the events counted before the write that took it.
+the registers that software reads, so a set of reads is consistent. A
+snapshot holds every event that occurred before its ``SNAPSHOT`` write
+started and none that occurred after the write completed.
 
 .. list-table:: Counters (values as of the last snapshot)
    :header-rows: 1
