@@ -54,6 +54,10 @@ module hbl_aligner #(
   localparam int unsigned SHIFT_TAP = PICK_TAP + 1;
   localparam int unsigned DEPTH = SHIFT_TAP + 1;
 
+  // The loss flags run one word past the last word a PSync reaches, because
+  // the synchronizer registers them before its decision word gets there.
+  localparam int unsigned LOSS_TAP = PICK_TAP - WINDOW_WORDS;
+
   localparam int unsigned SLIP_GAP = 32;
   localparam int unsigned GAP_BITS = $clog2(SLIP_GAP);
 
@@ -86,10 +90,10 @@ module hbl_aligner #(
   logic rx_filled;
   logic [DEPTH-1:0][W-1:0] line_data;
   logic [DEPTH-1:0] line_filled;
-  logic [PICK_TAP:0] line_flat;
+  logic [LOSS_TAP:0] line_flat;
 
   // sd_sync qualifies line_data[0], so line_sd[k] qualifies line_data[k+1]
-  logic [PICK_TAP-1:0] line_sd;
+  logic [LOSS_TAP-1:0] line_sd;
 
   always_ff @(posedge clk) begin
     rx_word   <= rx_data;
@@ -105,9 +109,9 @@ module hbl_aligner #(
     end else begin
       rx_filled <= 1'b1;
       line_filled <= {line_filled[DEPTH-2:0], rx_filled};
-      line_sd <= {line_sd[PICK_TAP-2:0], sd_sync};
+      line_sd <= {line_sd[LOSS_TAP-2:0], sd_sync};
       line_flat <= {
-        line_flat[PICK_TAP-1:0], rx_filled && line_filled[0] && (rx_word == {W{line_data[0][0]}})
+        line_flat[LOSS_TAP-1:0], rx_filled && line_filled[0] && (rx_word == {W{line_data[0][0]}})
       };
     end
   end
@@ -235,10 +239,8 @@ module hbl_aligner #(
   assign pick_valid = stage_valid[PICKS];
   assign pick_offset = stage_offset[PICKS];
 
-  // the loss flags look one line word ahead of the match word, because a
-  // shifted word with a nonzero offset takes its last bits from that word
-  assign next_sd = line_sd[PICK_TAP-2];
-  assign next_flat = line_flat[PICK_TAP-1];
+  assign next_sd = line_sd[LOSS_TAP-1];
+  assign next_flat = line_flat[LOSS_TAP];
 
   // output shifter
 

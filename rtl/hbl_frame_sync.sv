@@ -70,10 +70,15 @@ module hbl_frame_sync #(
   logic [CONFIRM_BITS-1:0] confirm_q;
   logic [ MISSED_BITS-1:0] loss_limit_q;
 
-  // loss of signal, tracked on line words one ahead of the decision word
+  // Loss of signal is tracked on the line word LOSS_AHEAD words past the
+  // decision word and shifted down one register a word, so the loss of every
+  // word an expected PSync reaches is a register at its check.
+  localparam int unsigned PSYNC_BITS = 64;
+  localparam int unsigned LOSS_AHEAD = (W + PSYNC_BITS - 1 + W - 1) / W;
+  localparam int unsigned PSYNC_REACH = PSYNC_BITS / W;
 
-  logic los_q, los_d;
-  logic lost_prev_q;
+  logic los_d;
+  logic [LOSS_AHEAD-1:0] lost_q;
   logic [RUN_BITS-1:0] run_q, run_d;
   logic run_full_q;
   logic run_lost;
@@ -87,7 +92,7 @@ module hbl_frame_sync #(
     end else if (!next_flat) begin
       los_d = 1'b0;
     end else begin
-      los_d = los_q;
+      los_d = lost_q[LOSS_AHEAD-1];
     end
   end
 
@@ -136,6 +141,8 @@ module hbl_frame_sync #(
 
   logic blocked;
   logic word_lost;
+  logic psync_lost;
+  logic psync_cut;
   logic frame_start;
   logic psync_found;
   logic frame_lost;
@@ -151,6 +158,7 @@ module hbl_frame_sync #(
   logic [OFFSET_BITS:0] slip_total;
   logic slip_wrap;
   hbl_ds_side_t side_d;
+  hbl_ds_side_t side_q;
   hbl_ds_loss_t loss_d;
 
   // The deserializer delivers W - 1 bits again at the slip that brings the slip
@@ -160,9 +168,14 @@ module hbl_frame_sync #(
   assign slip_wrap  = slip_load && slip_total[OFFSET_BITS];
 
   always_comb begin
-    blocked = lost_prev_q || los_d;
-    word_lost = lost_prev_q || (lock_offset_q != '0 && los_d);
+    blocked = lost_q[0] || lost_q[1];
+    word_lost = lost_q[0] || (lock_offset_q != '0 && lost_q[1]);
+    psync_lost = (|lost_q[PSYNC_REACH-1:0]) || (lock_offset_q != '0 && lost_q[PSYNC_REACH]);
     frame_start = position_q == '0;
+
+    // A PSync that reaches a lost word is not judged and its frame does not
+    // start. Sync ends at the next word, which is lost at W = 32 as well.
+    psync_cut = frame_start && psync_lost;
     psync_found = match[lock_offset_q];
     in_psbd = position_q < POSITION_BITS'(PSBD_WORDS);
 
@@ -170,7 +183,7 @@ module hbl_frame_sync #(
     gain = 1'b0;
     missed_d = missed_q;
     if (state_q == HBL_SYNC_SYNC) begin
-      if (!word_lost && frame_start) begin
+      if (frame_start && !psync_cut) begin
         if (psync_found) begin
           missed_d = '0;
         end else begin
@@ -261,7 +274,7 @@ module hbl_frame_sync #(
     end
 
     // frame words
-    in_frame = gain || (state_q == HBL_SYNC_SYNC && !word_lost && !frame_lost);
+    in_frame = gain || (state_q == HBL_SYNC_SYNC && !psync_cut && !word_lost && !frame_lost);
     side_d = '0;
     tag_d = tag_q;
     if (in_frame) begin
@@ -284,7 +297,7 @@ module hbl_frame_sync #(
 
     // a frame cut short by loss of signal
     loss_d = '0;
-    if (state_q == HBL_SYNC_SYNC && word_lost && !frame_start) begin
+    if (state_q == HBL_SYNC_SYNC && word_lost && !frame_start && side_q.valid) begin
       loss_d.valid = 1'b1;
       loss_d.frame_tag = tag_q;
       loss_d.complete_cws = in_psbd ? '0 : cw_index_q;
@@ -293,7 +306,6 @@ module hbl_frame_sync #(
 
   // registers
 
-  hbl_ds_side_t side_q;
   hbl_ds_loss_t loss_q;
   logic [MAX_OFFSET_BITS-1:0] bit_offset_q;
 
@@ -309,8 +321,7 @@ module hbl_frame_sync #(
       tag_q <= '0;
       confirm_q <= CONFIRM_BITS'(1);
       loss_limit_q <= MISSED_BITS'(1);
-      los_q <= 1'b0;
-      lost_prev_q <= 1'b0;
+      lost_q <= '0;
       run_q <= '0;
       run_full_q <= 1'b0;
       slip_load <= 1'b0;
@@ -336,8 +347,7 @@ module hbl_frame_sync #(
         confirm_q <= (ctrl.confirm_count == '0) ? CONFIRM_BITS'(1) : ctrl.confirm_count;
         loss_limit_q <= (ctrl.loss_count == '0) ? MISSED_BITS'(1) : ctrl.loss_count;
       end
-      los_q <= los_d;
-      lost_prev_q <= los_d;
+      lost_q <= {los_d, lost_q[LOSS_AHEAD-1:1]};
       run_q <= run_d;
       run_full_q <= run_d >= ctrl.los_run - 1'b1;
       slip_load <= slip_load_d;
@@ -348,8 +358,8 @@ module hbl_frame_sync #(
       loss <= loss_q;
       events.sync_gained <= gain;
       events.frame_lost <= frame_lost;
-      events.signal_lost <= los_d && !los_q;
-      events.psync_missed <= state_q == HBL_SYNC_SYNC && !word_lost && frame_start && !psync_found;
+      events.signal_lost <= lost_q[1] && !lost_q[0];
+      events.psync_missed <= state_q == HBL_SYNC_SYNC && frame_start && !psync_cut && !psync_found;
       bit_offset_q <= MAX_OFFSET_BITS'(compat ? slip_offset : lock_offset_d);
     end
   end
@@ -359,7 +369,7 @@ module hbl_frame_sync #(
   assign out_data = word;
 
   assign status.state = state_q;
-  assign status.los = los_q;
+  assign status.los = lost_q[0];
   assign status.bit_offset = bit_offset_q;
 
 `ifndef SYNTHESIS
