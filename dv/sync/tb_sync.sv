@@ -231,6 +231,7 @@ module tb_sync #(
   int line_count;
   int start_line[RING];
   bit sd_low;
+  bit sd_noise;
   bit flat_line;
   int slip_delay[$];
   int slips_seen;
@@ -290,6 +291,9 @@ module tb_sync #(
         end
         pair = {aligned_word(cur_j), aligned_word(cur_j + 1)};
         line_word = pair[2*W-1-phase-:W];
+        if (sd_low && sd_noise) begin
+          line_word = random_word();
+        end
         if (phase == 0) begin
           start_line[int'(cur_j%RING)] = line_count;
         end else begin
@@ -337,6 +341,9 @@ module tb_sync #(
   int count_missed;
   int count_loss;
   int count_words;
+  int stop_cycle;
+  int hunt_cycle;
+  hbl_sync_state_e seen_state;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -432,6 +439,7 @@ module tb_sync #(
         // a drop inside a frame carries a loss report in the same cycle
         if (prev_valid && !out_side.valid) begin
           stop_j = expect_j;
+          stop_cycle = cycle;
           if (stop_j % WPF != 0) begin
             if (!loss.valid) begin
               $fatal(1, "frame cut at word %0d without a loss report", stop_j % WPF);
@@ -449,6 +457,10 @@ module tb_sync #(
                    loss.frame_tag, cw_done, frame_tag);
           end
         end
+        if (seen_state == HBL_SYNC_SYNC && status.state != HBL_SYNC_SYNC) begin
+          hunt_cycle = cycle;
+        end
+        seen_state = status.state;
         prev_valid = out_side.valid;
       end
     end
@@ -484,12 +496,14 @@ module tb_sync #(
     slips_applied = 0;
     last_slip_line = -100;
     sd_low = 1'b0;
+    sd_noise = 1'b0;
     flat_line = 1'b0;
     line_los = 1'b0;
     prev_last_bit = 1'b0;
     flat_run = 0;
     lost_pending = 1'b0;
     prev_valid = 1'b0;
+    seen_state = HBL_SYNC_HUNT;
     any_sof = 1'b0;
     await_sof = 1'b0;
     skip_data = 1'b0;
@@ -772,6 +786,54 @@ module tb_sync #(
     $display("signal loss: rx_sd and flat runs at %0d places", $size(places));
   endtask
 
+  // Loss of signal, with noise on the line, from each line word that carries a
+  // bit of the first PSync expected in sync, at offset 0 and at another offset.
+  // The PSync is not judged, so nothing is counted, its frame is not started,
+  // and hunt starts with the first lost word.
+  task automatic test_psync_loss();
+    int offsets[2];
+    offsets[0] = 0;
+    offsets[1] = int'($urandom_range(W - 1, 1));
+    foreach (offsets[o]) begin
+      int first_j;
+      int words;
+      first_j = 3 * WPF - (offsets[o] != 0 ? 1 : 0);
+      words   = (offsets[o] + 63) / W + 1;
+      for (int i = 0; i < words; i++) begin
+        string where;
+        int expect_stop;
+        expect_stop = (first_j + i >= 3 * WPF) ? 3 * WPF : first_j + i;
+        where = $sformatf("loss in PSync word %0d of %0d at offset %0d", i, words, offsets[o]);
+        set_defaults();
+        lock_at(offsets[o], 2);
+        sd_noise = 1'b1;
+        run_to_frame_word(3, i - (offsets[o] != 0 ? 1 : 0));
+        lost_pending = 1'b0;
+        sd_low = 1'b1;
+        run_words(5 + int'($urandom_range(50, 0)));
+        sd_low = 1'b0;
+        run_words(40);
+
+        check(lost_pending && lost_j == first_j + i, $sformatf(
+              "%s: line lost at word %0d, expected %0d", where, lost_j, first_j + i));
+        check(count_missed == 0 && count_frame_lost == 0, $sformatf(
+              "%s: %0d PSyncs missed, %0d frame losses", where, count_missed, count_frame_lost));
+        check(count_signal_lost == 1 && status.state == HBL_SYNC_HUNT && !status.los, $sformatf(
+              "%s: loss of signal not seen once", where));
+        check(stop_j == expect_stop, $sformatf(
+              "%s: output stopped at word %0d, expected %0d", where, stop_j, expect_stop));
+        check(hunt_cycle == stop_cycle + lost_j - stop_j - 1, $sformatf(
+              "%s: hunt at cycle %0d, the first lost word due at %0d", where, hunt_cycle,
+              stop_cycle + lost_j - stop_j - 1));
+
+        run_to_frame_word(5, 100);
+        check(status.state == HBL_SYNC_SYNC && count_gained == 2 && first_sof_frame == 5 &&
+                  count_missed == 0, $sformatf("%s: no relock at frame 5", where));
+      end
+    end
+    $display("psync loss: rx_sd low from each word of the PSync at offsets 0 and %0d", offsets[1]);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     cycle = 0;
@@ -790,6 +852,7 @@ module tb_sync #(
     test_decoys();
     test_frame_loss();
     test_signal_loss();
+    test_psync_loss();
 
     $display("PASS tb_sync W=%0d (%0d frame words checked)", W, count_words);
     $finish;
