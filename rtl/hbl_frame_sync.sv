@@ -174,7 +174,8 @@ module hbl_frame_sync #(
     frame_start = position_q == '0;
 
     // A PSync that reaches a lost word is not judged and its frame does not
-    // start. Sync ends at the next word, which is lost at W = 32 as well.
+    // start. Where this word itself is not lost, the next one is, and sync
+    // ends there.
     psync_cut = frame_start && psync_lost;
     psync_found = match[lock_offset_q];
     in_psbd = position_q < POSITION_BITS'(PSBD_WORDS);
