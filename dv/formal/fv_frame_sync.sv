@@ -32,6 +32,11 @@ module fv_frame_sync #(
   localparam int unsigned MISSED_BITS = 4;
   localparam int unsigned RUN_BITS = 4;
   localparam int unsigned CANDIDATES = 4;
+  // next_sd and next_flat are for the line word LOSS_AHEAD words past the
+  // decision word, and a PSync reaches PSYNC_REACH words past it at offset 0
+  localparam int unsigned PSYNC_BITS = 64;
+  localparam int unsigned LOSS_AHEAD = (W + PSYNC_BITS - 1 + W - 1) / W;
+  localparam int unsigned PSYNC_REACH = PSYNC_BITS / W;
 
   typedef logic [POSITION_BITS-1:0] position_t;
 
@@ -182,6 +187,8 @@ module fv_frame_sync #(
   logic [MISSED_BITS-1:0] missed_q;
   logic [MISSED_BITS-1:0] missed;
   logic psync_due;
+  logic psync_cut;
+  logic psync_judged;
   logic psync_missing;
   logic miss_limit;
 
@@ -191,7 +198,12 @@ module fv_frame_sync #(
     sync_word = entering ? position_t'(1) : sync_word_q;
     missed = entering ? '0 : missed_q;
     psync_due = in_sync && sync_word == '0;
-    psync_missing = psync_due && !match[sel_offset];
+    // a PSync with a lost word is not judged, from the loss flags the
+    // synchronizer carries for the words ahead
+    psync_cut = psync_due && ((|u_sync.lost_q[PSYNC_REACH-1:0])
+        || (sel_offset != '0 && u_sync.lost_q[PSYNC_REACH]));
+    psync_judged = psync_due && !psync_cut;
+    psync_missing = psync_judged && !match[sel_offset];
     miss_limit = psync_missing && (missed >= loss_now - 1'b1);
   end
 
@@ -203,7 +215,7 @@ module fv_frame_sync #(
     end else begin
       state_q <= status.state;
       sync_word_q <= (sync_word == position_t'(FRAME_WORDS - 1)) ? '0 : sync_word + 1'b1;
-      if (psync_due) begin
+      if (psync_judged) begin
         missed_q <= psync_missing ? missed + MISSED_BITS'(missed != '1) : '0;
       end else begin
         missed_q <= missed;
@@ -221,7 +233,7 @@ module fv_frame_sync #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cleared_q <= 1'b0;
-    end else if (psync_due) begin
+    end else if (psync_judged) begin
       cleared_q <= !psync_missing;
     end else begin
       cleared_q <= cleared;
@@ -246,6 +258,32 @@ module fv_frame_sync #(
 
   // with offset 0 the shifted word takes no bit from the line word ahead
   assign word_lost_late = los_q || (!offset_zero_q && status.los);
+
+  // loss inputs of the last LOSS_AHEAD words, the latest in bit 0
+
+  logic [LOSS_AHEAD-1:0] sd_low_q;
+  logic [LOSS_AHEAD-1:0] transition_q;
+  logic [LOSS_AHEAD-1:0] flat_ignored_q;
+  logic psync_sd_low;
+  logic psync_sd_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sd_low_q <= '0;
+      transition_q <= '0;
+      flat_ignored_q <= '0;
+      psync_sd_low_q <= 1'b0;
+    end else begin
+      sd_low_q <= {sd_low_q[LOSS_AHEAD-2:0], !next_sd};
+      transition_q <= {transition_q[LOSS_AHEAD-2:0], next_sd && !next_flat};
+      flat_ignored_q <= {flat_ignored_q[LOSS_AHEAD-2:0], ctrl.los_run == '0};
+      psync_sd_low_q <= psync_sd_low;
+    end
+  end
+
+  // rx_sd low in a word of the expected PSync, bit LOSS_AHEAD-1-k for word k
+  assign psync_sd_low = psync_due && ((|sd_low_q[LOSS_AHEAD-1:LOSS_AHEAD-PSYNC_REACH])
+      || (sel_offset != '0 && sd_low_q[LOSS_AHEAD-1-PSYNC_REACH]));
 
   // candidates held, slot 0 read by the proofs only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -325,9 +363,6 @@ module fv_frame_sync #(
   logic miss_limit_q;
   logic psync_missing_q;
   logic keep_after_clear_q;
-  logic flat_ignored_q;
-  logic sd_low_q;
-  logic transition_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,9 +372,6 @@ module fv_frame_sync #(
       miss_limit_q <= 1'b0;
       psync_missing_q <= 1'b0;
       keep_after_clear_q <= 1'b0;
-      flat_ignored_q <= 1'b0;
-      sd_low_q <= 1'b0;
-      transition_q <= 1'b0;
     end else begin
       gain_at_watch_q <= watch_match;
       // the creating PSync is not at offset 0 in compatibility mode
@@ -348,9 +380,6 @@ module fv_frame_sync #(
       miss_limit_q <= miss_limit;
       psync_missing_q <= psync_missing;
       keep_after_clear_q <= psync_missing && cleared && loss_now > MISSED_BITS'(1);
-      flat_ignored_q <= ctrl.los_run == '0;
-      sd_low_q <= !next_sd;
-      transition_q <= next_sd && !next_flat;
     end
   end
 
@@ -378,10 +407,13 @@ module fv_frame_sync #(
       p_clear_keeps_sync : assert (!(keep_after_clear_q && !word_lost_late) || in_sync);
       p_los_hunt : assert (!los_q || status.state == HBL_SYNC_HUNT);
       p_los_hunt_at_once : assert (!status.los || offset_zero_q || status.state == HBL_SYNC_HUNT);
-      p_sd_low_los : assert (!sd_low_q || status.los);
-      p_transition_clears_los : assert (!transition_q || !status.los);
+      p_sd_low_los : assert (!sd_low_q[LOSS_AHEAD-1] || status.los);
+      p_transition_clears_los : assert (!transition_q[LOSS_AHEAD-1] || !status.los);
       p_flat_ignored :
-      assert (!(flat_ignored_q && !sd_low_q) || status.los == (los_q && !transition_q));
+      assert (!(flat_ignored_q[LOSS_AHEAD-1] && !sd_low_q[LOSS_AHEAD-1])
+          || status.los == (los_q && !transition_q[LOSS_AHEAD-1]));
+      p_psync_loss_not_missed :
+      assert (!psync_sd_low_q || !(events.psync_missed || events.frame_lost));
       if (SINGLE_PSYNC) begin
         p_gain_exact : assert (entering == run_exact_q);
       end
@@ -420,10 +452,24 @@ module fv_frame_sync #(
       assert (!slip_load || (compat && cand_seen == CANDIDATES'(1) && u_sync.cand_q[0].hits == '0));
       if (SINGLE_PSYNC) begin
         h_single_load : assert (!slip_load || slip_count == watch_offset);
+        h_single_no_loss : assert (u_sync.lost_q == '0);
         h_single_found : assert (in_sync || run == '0 || cand_seen[0]);
         h_single_sync :
         assert (!in_sync || (sel_offset == watch_offset
             && (sync_word == '0 ? '0 : position_t'(FRAME_WORDS - 32'(sync_word))) == until_watch));
+      end
+    end
+  end
+
+  // loss flags of the words ahead, stage k holding word LOSS_AHEAD-1-k
+  for (genvar k = 0; k < LOSS_AHEAD - 1; k++) begin : g_loss_ahead
+    always_comb begin
+      if (rst_n && !first) begin
+        h_sd_low : assert (!sd_low_q[k] || u_sync.lost_q[LOSS_AHEAD-1-k]);
+        h_transition : assert (!transition_q[k] || !u_sync.lost_q[LOSS_AHEAD-1-k]);
+        h_flat_ignored :
+        assert (!(flat_ignored_q[k] && !sd_low_q[k]) || u_sync.lost_q[LOSS_AHEAD-1-k]
+            == (u_sync.lost_q[LOSS_AHEAD-2-k] && !transition_q[k]));
       end
     end
   end
@@ -520,17 +566,23 @@ module fv_frame_sync #(
       status.los && !offset_zero_q |-> status.state == HBL_SYNC_HUNT);
 
   a_sd_low_los :
-  assert property (@(posedge clk) disable iff (!rst_n) !next_sd |=> status.los);
+  assert property (@(posedge clk) disable iff (!rst_n) !next_sd |-> ##LOSS_AHEAD status.los);
 
   a_transition_clears_los :
-  assert property (@(posedge clk) disable iff (!rst_n) next_sd && !next_flat |=> !status.los);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_sd && !next_flat |-> ##LOSS_AHEAD !status.los);
 
   a_flat_ignored :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl.los_run == '0 && next_sd && !status.los |=> !status.los);
+      ctrl.los_run == '0 && next_sd ##(LOSS_AHEAD - 1) !status.los |=> !status.los);
 
   a_flat_holds_los :
-  assert property (@(posedge clk) disable iff (!rst_n) status.los && next_flat |=> status.los);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_flat ##(LOSS_AHEAD - 1) status.los |=> status.los);
+
+  a_psync_loss_not_missed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psync_sd_low |=> !events.psync_missed && !events.frame_lost);
 
   if (SINGLE_PSYNC) begin : g_single
     a_gain_exact :
