@@ -396,14 +396,20 @@ written from the specification, by the proofs and by planted faults.
      - low
      - At W = 32, in sync, ``rx_sd`` falls in the third and last word of an
        expected PSync at a bit offset other than 0. The frame synchronizer
-       looks for a loss one word ahead of its decision word, so it judges the
-       PSync missing and counts it (``PSYNC_MISSED`` and its event) before it
-       enters hunt. At W = 64 a PSync spans two words and is not counted.
-     - None in release 1.0, because the fix changes the frame synchronizer
-       after the final layout. Delivered data, truncation and relock are
-       correct, and the case is a known issue.
-     - ``ds_los_at_psync_w32`` (fails, listed in ``dv/tests_known.list``),
-       ``ds_los_at_psync``.
+       looked for a loss one word ahead of its decision word, so it judged
+       the PSync missing and counted it (``PSYNC_MISSED`` and its event)
+       before it entered hunt. The second word of a PSync at offset 0 was
+       counted the same way. At W = 64 a PSync spans two words and was not
+       counted. Release 1.0 shipped with the case as a known issue.
+     - Fixed in release 1.0.1. The aligner hands over the signal detect and
+       the flat flag of the word one past the last word a PSync can reach,
+       and the synchronizer shifts its loss flag down one register a word,
+       so every loss flag in its decision is a register. A PSync that reaches
+       a lost word is not judged and starts no frame, and sync ends at the
+       next word, which is lost.
+     - ``ds_los_at_psync_w32``, ``ds_los_at_psync``, ``sync_w32`` and
+       ``sync_w64`` (``test_psync_loss``, each word of the PSync at offset 0
+       and at another offset), ``make formal`` (``psync_loss_not_missed``).
    * - VF-5
      - low
      - In ``range_min``, whose PSync distance is at most 0, ``SYNC_CTRL``
