@@ -802,6 +802,7 @@ module tb_sync #(
       for (int i = 0; i < words; i++) begin
         string where;
         int expect_stop;
+        int due_cycle;
         expect_stop = (first_j + i >= 3 * WPF) ? 3 * WPF : first_j + i;
         where = $sformatf("loss in PSync word %0d of %0d at offset %0d", i, words, offsets[o]);
         set_defaults();
@@ -822,13 +823,14 @@ module tb_sync #(
               "%s: loss of signal not seen once", where));
         check(stop_j == expect_stop, $sformatf(
               "%s: output stopped at word %0d, expected %0d", where, stop_j, expect_stop));
-        check(hunt_cycle == stop_cycle + lost_j - stop_j - 1, $sformatf(
-              "%s: hunt at cycle %0d, the first lost word due at %0d", where, hunt_cycle,
-              stop_cycle + lost_j - stop_j - 1));
+        due_cycle = stop_cycle + lost_j - stop_j - 1;
+        check(hunt_cycle == due_cycle, $sformatf(
+              "%s: hunt at cycle %0d, the first lost word at %0d", where, hunt_cycle, due_cycle));
 
         run_to_frame_word(5, 100);
-        check(status.state == HBL_SYNC_SYNC && count_gained == 2 && first_sof_frame == 5 &&
-                  count_missed == 0, $sformatf("%s: no relock at frame 5", where));
+        check(status.state == HBL_SYNC_SYNC && count_gained == 2 && first_sof_frame == 5,
+              $sformatf("%s: no relock at frame 5", where));
+        check(count_missed == 0, $sformatf("%s: PSync missed after the relock", where));
       end
     end
     $display("psync loss: rx_sd low from each word of the PSync at offsets 0 and %0d", offsets[1]);
