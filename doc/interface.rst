@@ -471,7 +471,9 @@ other and to the last bit of the previous word). A ``los_run`` of 0 disables
 the second source. On loss of signal the block enters hunt at once, drops
 every candidate, raises SIGNAL_LOST and sets ``SYNC_STATUS.los``. The first
 lost word is the word received with ``rx_sd`` low, or the word that completes
-the run. Loss of signal ends at the first word received with ``rx_sd`` high
+the run. An expected PSync that reaches a lost word is not checked, so it
+is not counted as missing, and the frame it would start is not delivered.
+Loss of signal ends at the first word received with ``rx_sd`` high
 that has a transition. The block stays in hunt, creating no candidate, while
 the loss lasts.
 
