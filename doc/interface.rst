@@ -2068,10 +2068,222 @@ payload can hold no header and is skipped. An XGEM frame with Port-ID 0xFFFF
 is an idle frame. StartTime 0xFFFF chains an allocation to the burst opened
 by the allocation structure just before it.
 
-Frame parser and PLOAM receive
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Downstream frame parsing
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-This subsection is written with the frame parser and the PLOAM receive FIFO.
+The frame parser follows each XGTC frame delivered by the PHY by word
+position. It decodes the HLend, cuts the header that follows into 8-byte units
+and passes the rest of the frame on as payload, realigned so that its first
+word starts a beat. The PLOAM receive FIFO keeps the PLOAM messages addressed
+to this ONU for software. Byte and bit order are those of the PHY's line
+format, and word k of the XGTC frame is its bytes 4k to 4k + 3. The layouts
+are those of G.987.3, clause 8, which G.9807.1 Annex C keeps for XGS-PON.
+
+HLend
+^^^^^
+
+The frame starts with the 4-byte HLend (see Field layouts). The HEC is the code of the PSBd structures shortened to 32 bits. The 19 field
+bits are preceded by 32 zero bits to form the 51-bit field of the BCH(63,51)
+codeword, and the parity bit makes the XOR of the 32 HLend bits zero. The
+HLend is decoded as the PSBd structures are, within two bit errors. A frame is
+accepted when all of the following hold:
+
+- the HEC decodes valid,
+- no correction falls in the 32 leading zero bits (such a correction can only
+  come from four or more errors),
+- codeword 0 of the frame, which holds the HLend, is not uncorrectable.
+
+The last rule applies even when the HEC decodes valid, because an HEC in an
+uncorrectable codeword can decode to wrong lengths, and every field position
+of the frame depends on them. A frame that is not accepted is dropped whole.
+No frame record, unit or payload beat of it is given.
+
+An accepted frame gives one frame record (``frame.valid`` for one cycle) with
+the frame's SFC and the decoded ``bwmap_len`` and ``ploam_count``. It comes at
+least one cycle before the first unit or payload beat of the frame, and after
+the last unit or payload beat of the frame before.
+
+Header units
+^^^^^^^^^^^^
+
+The header after the HLend is N allocation structures of 8 bytes, then P PLOAM
+messages of 48 bytes. It is given as N + 6P units of 8 bytes, in order, in
+``unit``. Unit u holds words 2u + 1 and 2u + 2 of the frame, the first of them
+in bits 63 to 32 of ``data``.
+
+.. list-table:: ``hbl_xgtc_unit_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``kind``
+     - ``HBL_UNIT_ALLOC`` for units 0 to N - 1, ``HBL_UNIT_PLOAM`` after them
+   * - ``first``
+     - set on every allocation structure and on the first unit of a PLOAM
+       message
+   * - ``last``
+     - set on every allocation structure, on the sixth unit of a PLOAM
+       message and on a unit that closes a truncated frame
+   * - ``errored``
+     - a byte of the unit came from an uncorrectable codeword, or the unit
+       closes a truncated frame
+   * - ``data``
+     - the unit's 8 bytes, byte 0 in bits 63 to 56
+
+At most one unit is given a cycle. At W = 64 the units of a frame can follow
+each other on every cycle, and at W = 32 on every second cycle. The header
+always fits the frame, since the largest header HLend can describe is 28,620
+bytes.
+
+Payload
+^^^^^^^
+
+Every word of the frame after the header, from word 2(N + 6P) + 1 on, is
+payload. It is given in ``pay_data`` with ``pay_side`` beside it. The first
+payload word of a beat is placed in bits W-1 to W-32 and its ``pay_keep`` and
+``pay_errored`` bit is the most significant one. At W = 64 the payload starts
+in the second word of a beat, so each payload beat joins the second word of
+one input beat and the first word of the next, and the last payload word of
+the frame leaves alone one cycle after the frame's last beat.
+
+.. list-table:: ``hbl_xgtc_pay_side_t`` and the lane signals
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``first``
+     - first payload beat of the frame
+   * - ``last``
+     - last payload beat of the frame
+   * - ``truncated``
+     - on the last beat of the payload of a truncated frame
+   * - ``start_word``
+     - on the first beat, the word position of the first payload word in the
+       XGTC frame, 0 on every other beat
+   * - ``pay_keep``
+     - one bit for each 4-byte lane; every beat but the last keeps all its
+       lanes, and the last keeps its first lanes
+   * - ``pay_errored``
+     - one bit for each lane, set when the lane's word came from an
+       uncorrectable codeword
+
+A payload beat and a unit are never given in the same cycle, and the payload
+of a frame starts only after its last unit.
+
+The latency is fixed. The frame record is given 6 cycles after the frame's
+first beat. A unit or payload beat is given 7 cycles after the input beat that
+holds its last word. At W = 64 the word that a frame's last beat carries
+beyond the header, whether in the payload or in a cut unit, is given 8 cycles
+after that beat. Every accepted frame that is not
+truncated has a payload of at least 26,703 words.
+
+Events
+^^^^^^
+
+.. list-table:: ``hbl_parse_event_t``, one pulse per frame
+   :header-rows: 1
+
+   * - Event
+     - Raised when
+   * - ``frame_ok``
+     - a frame is accepted
+   * - ``hlend_corrected``
+     - a frame is accepted and its HLend was not a codeword as received
+   * - ``hlend_fail``
+     - a frame is not accepted
+
+Errors and truncation
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - HLend with 1 or 2 bit errors
+     - corrected, frame accepted, ``hlend_corrected``
+   * - HLend with 3 bit errors, or a correction in the zero bits
+     - frame dropped whole, ``hlend_fail``
+   * - codeword 0 uncorrectable
+     - frame dropped whole, ``hlend_fail``
+   * - any other uncorrectable codeword
+     - every unit with a byte of it has ``errored`` set, and every payload
+       lane with a word of it has its ``pay_errored`` bit set
+   * - frame truncated in the header
+     - the units that arrived whole are given, then the cut unit with its
+       first word and a second word of 0, with ``last`` and ``errored`` set;
+       no payload beat is given
+   * - frame truncated in the payload
+     - the payload ends with ``last`` and ``truncated`` on a beat that holds
+       the last word that arrived
+
+A truncated frame ends at a codeword boundary, on an even word. Units start
+on odd words, so a cut in the header always leaves a unit with its first
+word only, which is the unit that closes the frame. When the cut unit belongs
+to an allocation structure, the closing unit has ``first`` set as well. When
+it belongs to a PLOAM message, the message ends with that unit and has fewer
+than six.
+
+PLOAM receive FIFO
+~~~~~~~~~~~~~~~~~~
+
+The PLOAM receive FIFO holds whole PLOAM messages of the downstream frames for
+software, each with its errored mark and the SFC of its frame. It holds
+``Cfg.ploam_rx_depth`` messages, 8 in the shipped builds.
+
+A message is addressed to this ONU when its ONU-ID is the broadcast ONU-ID
+0x3FF, or when ``onu_id_valid`` is set and its ONU-ID equals ``onu_id``. The
+ONU-ID is bits 9 to 0 of the message's first two bytes, and the six bits above
+it are not compared. ``onu_id`` and ``onu_id_valid`` are sampled on the
+message's first unit. Messages not addressed to this ONU are ignored and not
+counted.
+
+An addressed message is stored when the FIFO holds fewer than
+``Cfg.ploam_rx_depth`` messages at its first unit, and dropped otherwise, with
+``dropped_full`` raised on its last unit. A pop during the message does not
+save it. A stored message becomes visible, in ``count`` and at the head, on
+the cycle after its last unit, and messages leave in the order they arrived.
+The message is errored when any of its units is. A message cut short by a
+truncated frame is stored like any other, with the errored mark set, and the
+words that did not arrive read as 0.
+
+Reading
+^^^^^^^
+
+Software reads the head message one word at a time. A read given in
+``rd_word`` with ``rd_en`` in cycle c is answered by ``rd_valid`` and
+``rd_data`` in cycle c + 2. Every read is answered, and a read while the FIFO
+is empty, or of word 14 or 15, returns 0.
+
+.. list-table:: Head message words
+   :header-rows: 1
+
+   * - ``rd_word``
+     - ``rd_data``
+   * - 0 to 11
+     - message bytes 4k to 4k + 3 for word k, byte 4k in bits 31 to 24
+   * - 12
+     - errored mark in bit 31, SFC bits 50 to 32 in bits 18 to 0, 0 elsewhere
+   * - 13
+     - SFC bits 31 to 0
+
+``pop`` removes the head message. A pop when the FIFO is empty is ignored. It
+is ignored even when a message becomes visible in the same cycle, and that
+message stays. A pop and a message's last unit in the same cycle leave the
+count unchanged. A read in the same cycle as a pop reads the head before the
+pop.
+
+.. list-table:: ``hbl_ploam_rx_event_t``, one pulse per message
+   :header-rows: 1
+
+   * - Event
+     - Raised when
+   * - ``received``
+     - a message is stored
+   * - ``errored``
+     - a message is stored with its errored mark set
+   * - ``dropped_full``
+     - an addressed message is dropped because the FIFO was full
 
 XGEM delineation
 ~~~~~~~~~~~~~~~~
