@@ -2082,11 +2082,12 @@ are those of G.987.3, clause 8, which G.9807.1 Annex C keeps for XGS-PON.
 HLend
 ^^^^^
 
-The frame starts with the 4-byte HLend (see Field layouts). The HEC is the code of the PSBd structures shortened to 32 bits. The 19 field
-bits are preceded by 32 zero bits to form the 51-bit field of the BCH(63,51)
-codeword, and the parity bit makes the XOR of the 32 HLend bits zero. The
-HLend is decoded as the PSBd structures are, within two bit errors. A frame is
-accepted when all of the following hold:
+The frame starts with the 4-byte HLend (see Field layouts). The HEC is the
+code of the PSBd structures shortened to 32 bits. The 19 field bits are
+preceded by 32 zero bits to form the 51-bit field of the BCH(63,51) codeword,
+and the parity bit makes the XOR of the 32 HLend bits zero. The HLend is
+decoded as the PSBd structures are, within two bit errors. A frame is accepted
+when all of the following hold:
 
 - the HEC decodes valid,
 - no correction falls in the 32 leading zero bits (such a correction can only
