@@ -4,7 +4,9 @@ Test plan
 Expected values come from the C++ transaction-level model in ``dv/model/``,
 written from ``doc/interface.rst``, or from an independent implementation
 (reedsolo for the RS code, galois for BCH(63,51), NumPy for the keystream).
-The model itself is checked against those three by ``model_checks``. The
+The model itself is checked against those three by ``model_checks``, whose
+self-test also checks that the SerDes model's line reset returns it to the
+word boundary of no slip. The
 top-level tests drive ``hbl_onu_phy`` through the C++ harness in ``dv/top/``,
 under Verilator and under the simulator, from a random initial state with
 assertions on. The RS decoder, the HEC decoder, the scrambler, the
@@ -89,7 +91,7 @@ Downstream cover points
      - ``ds_line_errors_*`` (four builds)
    * - loss of signal in sync from each word that carries a bit of an
        expected PSync and from the word after it, PSync counter and events
-     - ``ds_los_at_psync``, ``ds_los_at_psync_w32`` (known issue at W = 32)
+     - ``ds_los_at_psync``, ``ds_los_at_psync_w32``, ``sync_w32``, ``sync_w64``
 
 Register and reset cover points
 -------------------------------

@@ -11,8 +11,8 @@ time-of-day unit keeps the local time, drives a 1PPS output and timestamps
 the PSBd of a programmed superframe. An APB4 register block configures and
 observes it all.
 
-This is release 1.0 of the block. The `ID` register reads the block
-identifier 0x4842 and the release number 1.0, and `BUILD` reads the
+This is release 1.0.1 of the block. The `ID` register reads the block
+identifier 0x4842 and the release number 1.0.1, and `BUILD` reads the
 configuration the block was built with.
 
 ```
@@ -157,7 +157,7 @@ commits given under CI time.
 | bit-slip lock, line reset in mid-traffic and a second bit-slip lock: sync at the second PSync, frames delivered, timestamps to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_lock_line_reset_% tod_slip_line_reset_%'` |
 | APB resets alone under downstream traffic, every beat equal to the model | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_apb_reset%'` |
 | grants on every frame across the SFC wraparound and a forward and a backward SFC jump, every burst exact | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='us_sfc_edges_%'` |
-| `ID` reads 0x4842 and release 1.0, `BUILD` the configuration, at the four builds tested | passed | passed | `make test ONLY='regs_id%'` |
+| `ID` reads 0x4842 and release 1.0.1, `BUILD` the configuration, at the four builds tested | passed | passed | `make test ONLY='regs_id%'` |
 | parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures, random register accesses with the build's limits | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_% regs_%_range_min.%'` |
 | parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_% regs_%_range_max.%'` |
 | planted faults (the 74 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs), each run against its unit testbench in the simulator | 70 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 1 survivor waived with its reason (M69) | | `make mutants` |
@@ -289,14 +289,6 @@ The planted faults took about 2,550 before they moved to the simulator.
   harness's cover-point bins are counted in plain runs as well, so only the
   runs that the line and branch figures need would keep the coverage build.
   Why the coverage build is that slow has not been measured.
-- At W = 32 a loss of signal that starts in the last of the three words of
-  an expected PSync in sync, at a bit offset other than 0, is counted as a
-  missing PSync (the `PSYNC_MISSED` counter and interrupt event), where the
-  specification enters hunt at the first lost word and counts none. The
-  frame synchronizer looks for the loss one word ahead of its decision
-  word, which covers a PSync at W = 64 but not the third word of one at
-  W = 32. The delivered frames, the truncation and the relock are correct.
-  `ds_los_at_psync_w32` fails on it and is listed in `dv/tests_known.list`.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
@@ -324,13 +316,12 @@ The planted faults took about 2,550 before they moved to the simulator.
   the burst handshake. It meets timing in the layout of every build.
 - The simulator runs the tests in four states from unknown values; the
   random initial state comes from the Verilator runs only.
-- The downstream SerDes model of the reference model has no reset of its
-  own, so `ds_lock_line_reset_*` applies the slips still missing at a line
-  reset to return it to the word boundary of no slip, as the deserializer
-  contract of `doc/interface.rst` requires. Only that test and
-  `tod_slip_line_reset_*` slip across a line reset.
-- The upstream testbench drives a downstream line of its own without bit
-  errors, so burst timing is not run with errors on the downstream line.
+- `us_line_errors_*` runs the upstream timing with symbol errors,
+  uncorrectable codewords, bursts of random bits and frames discarded for
+  their SFC on the downstream line, but its bursts never reach a PSync or
+  PSBd and it adds no random bit errors over the whole line, because its
+  testbench tracks sync from the PSync alone. Losses of sync under upstream
+  traffic are run by the other upstream loss tests.
 - The harness samples `tx_en` at line clock edges, so with the line clock
   stopped `us_clock_stop` checks the force through `CDC_STATUS.line_stopped`
   and `tx_en` at every edge after the restart, not the port itself during
