@@ -411,12 +411,13 @@ module hbl_xgem_rx #(
     for (int unsigned j = 0; j < LANES; j++) begin
       seq_count = seq_count + word_count_t'(word_payload[j]);
     end
+    // element 0 is the earliest word
     if (hold_valid_q) begin
-      seq_word = {hold_word_q, aligned_word};
-      seq_errored = {hold_errored_q, aligned_errored};
+      seq_word = {aligned_word, hold_word_q};
+      seq_errored = {aligned_errored, hold_errored_q};
     end else begin
-      seq_word = {aligned_word, 32'd0};
-      seq_errored = {aligned_errored, 1'b0};
+      seq_word = {32'd0, aligned_word};
+      seq_errored = {1'b0, aligned_errored};
     end
   end
 

@@ -1,0 +1,484 @@
+#!/usr/bin/env python3
+"""Write XGEM delineator test vectors: python3 gen_vectors.py OUT_DIR SEED.
+
+The stimulus is a series of XGTC frame payloads as the frame parser hands
+them on, and the expected XGEM stream comes from the model below, which
+walks the same words by the rules of the specification. Both are written
+for W = 32 and W = 64 (stim_wN.txt, expect_wN.txt), since the beat layout
+and the output packing depend on the width.
+
+Stimulus lines, one a clock cycle unless noted:
+  F SFC BWMAP PLOAMS          frame record
+  C FIRST LAST TRUNC START KEEP ERRORED DATA   payload beat
+  I N                         N cycles with nothing valid
+  T SLOT VALID PORT OMCI      table slot write before the next cycle (no cycle)
+  E                           end
+Expected lines:
+  B DATA KEEP LAST PORT KEY OPTIONS LF OMCI ERRORED SFC HDR_WORD
+  N DELIVERED ERRORED IDLE OTHER CORRECTED LOSS_HEC LOSS_ERRORED LOSS_PLI
+Keep and errored have one bit a lane, the first lane most significant.
+"""
+
+import os
+import sys
+
+import galois
+import numpy as np
+
+XGTC_WORDS = 135_432 // 4
+CW_WORDS = 216 // 4
+FIELD_BITS = 51
+GENERATOR = 0b1_0101_0011_1001
+IDLE_PORT = 0xFFFF
+SLOTS = 4
+MAX_PLI = (1 << 14) - 1
+
+BCH = galois.BCH(63, 51)
+
+
+def poly_remainder(value, divisor):
+    width = divisor.bit_length()
+    while value.bit_length() >= width:
+        value ^= divisor << (value.bit_length() - width)
+    return value
+
+
+def hec_encode(field, check=False):
+    """64-bit XGEM header: 51-bit field, 12 BCH check bits, even parity."""
+    value = (field << 12) | poly_remainder(field << 12, GENERATOR)
+    if check:
+        bits = galois.GF2(np.array([[(field >> (FIELD_BITS - 1 - i)) & 1
+                                     for i in range(FIELD_BITS)]], dtype=np.uint8))
+        row = BCH.encode(bits).view(np.ndarray)[0]
+        coded = 0
+        for bit in row:
+            coded = (coded << 1) | int(bit)
+        assert coded == value, "galois codeword differs from g(x) division"
+    return (value << 1) | (bin(value).count("1") & 1)
+
+
+def pack_field(pli, key, port, options, lf):
+    return (pli << 37) | (key << 35) | (port << 19) | (options << 1) | lf
+
+
+class Frame:
+    """One XGTC frame's payload as words, with marks and the OLT's plan."""
+
+    def __init__(self, sfc, bwmap_len, ploams):
+        self.sfc = sfc
+        self.bwmap_len = bwmap_len
+        self.ploams = ploams
+        self.start = 1 + 2 * bwmap_len + 12 * ploams
+        self.words = []
+        self.errored = []
+        self.received = None
+        self.extra_empty_beat = False
+        self.table = []
+        self.full_rate = False
+        self.budget = None
+
+    @property
+    def length(self):
+        return XGTC_WORDS - self.start
+
+    def room(self):
+        return self.length - len(self.words)
+
+    def add(self, words):
+        self.words.extend(words)
+        self.errored.extend([False] * len(words))
+
+
+def header_words(code):
+    return [(code >> 32) & 0xFFFFFFFF, code & 0xFFFFFFFF]
+
+
+def payload_words(rng, pli):
+    data = rng.integers(0, 256, size=pli, dtype=np.uint8).tolist()
+    pad = (-pli) % 4
+    data += rng.integers(1, 256, size=pad, dtype=np.uint8).tolist()
+    words = []
+    for i in range(0, len(data), 4):
+        words.append(int.from_bytes(bytes(data[i:i + 4]), "big"))
+    return words
+
+
+def flip_bits(rng, code, count):
+    for position in rng.choice(64, size=count, replace=False):
+        code ^= 1 << int(position)
+    return code
+
+
+class Generator:
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.sfc = int(self.rng.integers(0, 1 << 40))
+        pool = set()
+        while len(pool) < 8:
+            port = int(self.rng.integers(0, 0xFFFF))
+            pool.add(port)
+        self.pool = sorted(pool)
+        self.table = self.new_table()
+        self.plan = {}
+        self.headers = 0
+
+    def new_table(self):
+        rng = self.rng
+        table = []
+        for _ in range(SLOTS):
+            choice = rng.random()
+            if choice < 0.7:
+                table.append((1, int(rng.choice(self.pool)), int(rng.random() < 0.3)))
+            elif choice < 0.8:
+                table.append((1, IDLE_PORT, 0))
+            else:
+                table.append((0, int(rng.choice(self.pool)), int(rng.random() < 0.5)))
+        return table
+
+    def pick_port(self):
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.55:
+            return int(rng.choice(self.pool))
+        if choice < 0.8:
+            return IDLE_PORT
+        return int(rng.integers(0, 0xFFFF))
+
+    def xgem_frame(self, frame, pli, flips=0, port=None):
+        rng = self.rng
+        port = self.pick_port() if port is None else port
+        if port == IDLE_PORT and rng.random() < 0.8:
+            key, options, lf = 0, 0, 1
+        else:
+            key = int(rng.integers(0, 4))
+            options = int(rng.integers(0, 1 << 18))
+            lf = int(rng.integers(0, 2))
+        field = pack_field(pli, key, port, options, lf)
+        self.plan[frame.start + len(frame.words)] = (field, flips)
+        self.headers += 1
+        code = hec_encode(field, check=self.headers % 16 == 1)
+        frame.add(header_words(flip_bits(rng, code, flips)))
+        frame.add(payload_words(rng, pli))
+
+    def fill_end(self, frame):
+        # a remainder under 8 bytes is left to the receiver to skip
+        rng = self.rng
+        while frame.room() > 0:
+            frame.add([int(rng.integers(0, 1 << 32))])
+
+    def next_frame(self, big_header=False):
+        rng = self.rng
+        self.sfc += 1
+        if big_header:
+            bwmap_len = int(rng.integers(1500, 2048))
+            ploams = int(rng.integers(150, 256))
+        else:
+            bwmap_len = int(rng.integers(0, 40))
+            ploams = int(rng.integers(0, 4))
+        frame = Frame(self.sfc, bwmap_len, ploams)
+        if rng.random() < 0.5:
+            self.table = self.new_table()
+        frame.table = list(self.table)
+        return frame
+
+    def random_pli(self, frame, small=False):
+        rng = self.rng
+        room = frame.room() - 2
+        if small:
+            top = 4
+        else:
+            top = [4, 64, 1500, MAX_PLI][int(rng.integers(0, 4))]
+        top = min(top, room * 4)
+        return int(rng.integers(0, top + 1))
+
+    def frame_mixed(self, frame, small=False, flips=False):
+        rng = self.rng
+        while frame.room() >= 2:
+            count = 0
+            if flips:
+                count = int(rng.choice([0, 1, 2], p=[0.5, 0.25, 0.25]))
+            self.xgem_frame(frame, self.random_pli(frame, small), count)
+        self.fill_end(frame)
+
+    def frame_hec_fail(self, frame):
+        # headers with one and two bit errors, then one with three
+        rng = self.rng
+        cut_at = int(frame.budget * rng.uniform(0.3, 0.95))
+        while frame.room() >= 2 and len(frame.words) < cut_at:
+            count = int(rng.choice([0, 1, 2], p=[0.3, 0.35, 0.35]))
+            self.xgem_frame(frame, self.random_pli(frame, rng.random() < 0.5), count)
+        if frame.room() >= 2:
+            self.xgem_frame(frame, self.random_pli(frame), 3)
+        self.frame_mixed(frame)
+
+    def frame_errored(self, frame):
+        # runs of payload words from uncorrectable codewords, delivered
+        # errored, until a header lands in one
+        rng = self.rng
+        self.frame_mixed(frame)
+        headers = sorted(self.plan)
+        for pos in headers:
+            field, _ = self.plan[pos]
+            words = (field >> 37) + 3 >> 2
+            if words and rng.random() < 0.5:
+                first = pos + 2 - frame.start + int(rng.integers(0, words))
+                last = min(first + int(rng.integers(1, 60)), pos + 2 - frame.start + words)
+                for i in range(first, last):
+                    frame.errored[i] = True
+                    if rng.random() < 0.1:
+                        frame.words[i] ^= 1 << int(rng.integers(0, 32))
+        late = [pos for pos in headers
+                if 0.6 * frame.budget < pos - frame.start < frame.budget - 2]
+        if late:
+            pos = int(rng.choice(late))
+            i = pos - frame.start
+            which = int(rng.integers(0, 3))
+            if which == 0:
+                # a header with a valid HEC and a wrong PLI
+                field = pack_field(int(rng.integers(0, MAX_PLI + 1)), 0,
+                                   int(rng.choice(self.pool)), 0, 1)
+                frame.words[i:i + 2] = header_words(hec_encode(field))
+            elif which == 1:
+                frame.words[i:i + 2] = [int(rng.integers(0, 1 << 32)) for _ in range(2)]
+            frame.errored[i + int(rng.integers(0, 2))] = True
+
+    def frame_pli_past(self, frame):
+        # the last header's PLI runs past the payload
+        rng = self.rng
+        stop = frame.length - int(rng.integers(3, 200))
+        while frame.room() >= 2 and len(frame.words) < stop:
+            self.xgem_frame(frame, self.random_pli(frame, rng.random() < 0.5))
+        room = frame.room()
+        if room >= 2:
+            pli = int(rng.integers((room - 2) * 4 + 1, min(MAX_PLI, (room - 2) * 4 + 400) + 1))
+            port = int(rng.choice([t[1] for t in frame.table if t[0]] or self.pool))
+            field = pack_field(pli, 0, port, 0, 1)
+            self.plan[frame.start + len(frame.words)] = (field, 0)
+            frame.add(header_words(hec_encode(field)))
+        self.fill_end(frame)
+
+    def frame_min(self, frame):
+        # back-to-back minimum frames, mostly for enabled ports
+        rng = self.rng
+        enabled = [t[1] for t in frame.table if t[0] and t[1] != IDLE_PORT] or [self.pool[0]]
+        while frame.room() >= 2:
+            port = int(rng.choice(enabled)) if rng.random() < 0.85 else self.pick_port()
+            pli = int(rng.integers(0, min(4, (frame.room() - 2) * 4) + 1))
+            self.xgem_frame(frame, pli, port=port)
+        self.fill_end(frame)
+
+
+# model
+
+class Counts:
+    NAMES = ["delivered", "errored", "idle", "other", "corrected", "loss_hec", "loss_errored",
+             "loss_pli"]
+
+    def __init__(self):
+        self.value = dict.fromkeys(self.NAMES, 0)
+
+    def add(self, name):
+        self.value[name] += 1
+
+
+def walk(frame, plan, counts):
+    """Yield (header position, fields, payload words) of each frame to deliver.
+
+    plan maps a header position to (field, flips) as sent, so the decode
+    outcome follows from the number of bit errors: up to two are corrected
+    and three are detected by a code of distance six.
+    """
+    received = frame.received
+    end_words = frame.start + received
+    pos = frame.start
+    table = [(port, omci) for valid, port, omci in frame.table if valid]
+    while XGTC_WORDS - pos >= 2 and pos + 2 <= end_words:
+        i = pos - frame.start
+        if frame.errored[i] or frame.errored[i + 1]:
+            counts.add("loss_errored")
+            return
+        if pos not in plan:
+            raise AssertionError(f"header at {pos} has no plan")
+        field, flips = plan[pos]
+        if flips >= 3:
+            counts.add("loss_hec")
+            return
+        if flips:
+            counts.add("corrected")
+        pli = field >> 37
+        end = pos + 2 + (pli + 3) // 4
+        if end > XGTC_WORDS:
+            counts.add("loss_pli")
+            return
+        port = (field >> 19) & 0xFFFF
+        if port == IDLE_PORT:
+            counts.add("idle")
+        else:
+            matches = [omci for p, omci in table if p == port]
+            if matches:
+                yield pos, field, int(any(matches)), pli, end
+            else:
+                counts.add("other")
+        pos = end
+
+
+def expected_beats(frame, plan, counts, lanes):
+    beats = []
+    total = frame.start + frame.received
+    last_beat_first = frame.start + ((frame.received - 1) // lanes) * lanes
+    if empty_last_beat(frame, lanes):
+        last_beat_first = total
+    for pos, field, omci, pli, end in walk(frame, plan, counts):
+        user = dict(port=(field >> 19) & 0xFFFF, key=(field >> 35) & 3,
+                    options=(field >> 1) & 0x3FFFF, lf=field & 1, omci=omci,
+                    sfc=frame.sfc, hdr=pos)
+        first = pos + 2
+        cut = end > total
+        words = list(range(first, min(end, total)))
+        data = [frame.words[p - frame.start] for p in words]
+        errs = [frame.errored[p - frame.start] for p in words]
+        chunks = [list(range(k, min(k + lanes, len(words)))) for k in range(0, len(words), lanes)]
+        if not cut:
+            if pli == 0:
+                chunks = [[]]
+            tail = pli % 4 or 4
+            last_bytes = None
+        else:
+            contributes = sum(1 for p in words if p >= last_beat_first)
+            if contributes == 0 and len(words) % lanes == 0:
+                chunks.append([])
+        errored = False
+        for index, chunk in enumerate(chunks):
+            is_last = index == len(chunks) - 1
+            value = 0
+            for k in range(lanes):
+                word = data[chunk[k]] if k < len(chunk) else 0
+                value = (value << 32) | word
+            errored = errored or any(errs[k] for k in chunk)
+            if is_last:
+                if cut:
+                    nbytes = 4 * len(chunk)
+                elif pli == 0:
+                    nbytes = 0
+                else:
+                    nbytes = 4 * (len(chunk) - 1) + tail
+                keep = ((1 << nbytes) - 1) << (lanes * 4 - nbytes)
+            else:
+                keep = (1 << (lanes * 4)) - 1
+            mask = 0
+            for b in range(lanes * 4):
+                if (keep >> b) & 1:
+                    mask |= 0xFF << (8 * b)
+            beat_errored = errored or (cut and is_last)
+            beats.append((value & mask, keep, int(is_last), user, int(beat_errored)))
+        counts.add("delivered")
+        if beats[-1][4]:
+            counts.add("errored")
+    return beats
+
+
+def empty_last_beat(frame, lanes):
+    # only a payload that ends on a full beat can end with a beat keeping nothing
+    return frame.extra_empty_beat and frame.received % lanes == 0
+
+
+def write(out_dir, frames, plans, lanes):
+    width = 32 * lanes
+    rng = np.random.default_rng(width)
+    stim = []
+    expect = []
+    counts = Counts()
+    slot_state = [None] * SLOTS
+    stim.append("I 8")
+    for frame, plan in zip(frames, plans):
+        # the table changes only while no header is on its way to the lookup
+        stim.append("I 16")
+        for slot, entry in enumerate(frame.table):
+            if slot_state[slot] != entry:
+                stim.append(f"T {slot} {entry[0]} {entry[1]:x} {entry[2]}")
+                slot_state[slot] = entry
+        stim.append("I 24")
+        stim.append(f"F {frame.sfc:x} {frame.bwmap_len:x} {frame.ploams:x}")
+        stim.append(f"I {int(rng.integers(1, 6))}")
+        total = frame.received
+        beats = (total + lanes - 1) // lanes
+        for b in range(beats):
+            words = []
+            keep = 0
+            errs = 0
+            for k in range(lanes):
+                i = b * lanes + k
+                present = i < total
+                words.append(frame.words[i] if present else int(rng.integers(0, 1 << 32)))
+                keep = (keep << 1) | int(present)
+                errs = (errs << 1) | int(present and frame.errored[i])
+            data = 0
+            for word in words:
+                data = (data << 32) | word
+            last = int(b == beats - 1 and not empty_last_beat(frame, lanes))
+            truncated = int(last and frame.received < frame.length)
+            stim.append(f"C {int(b == 0)} {last} {truncated} {frame.start:x} {keep:x} {errs:x} "
+                        f"{data:x}")
+            if not frame.full_rate and rng.random() < 0.25:
+                stim.append(f"I {int(rng.integers(1, 4))}")
+        if empty_last_beat(frame, lanes):
+            stim.append(f"C 0 1 1 {frame.start:x} 0 0 {int(rng.integers(0, 1 << 32)):x}")
+        for value, keep, last, user, errored in expected_beats(frame, plan, counts, lanes):
+            expect.append(f"B {value:x} {keep:x} {last} {user['port']:x} {user['key']:x} "
+                          f"{user['options']:x} {user['lf']} {user['omci']} {errored} "
+                          f"{user['sfc']:x} {user['hdr']:x}")
+    stim.append("I 64")
+    stim.append("E")
+    expect.append("N " + " ".join(str(counts.value[n]) for n in Counts.NAMES))
+    with open(os.path.join(out_dir, f"stim_w{width}.txt"), "w") as f:
+        f.write("\n".join(stim) + "\n")
+    with open(os.path.join(out_dir, f"expect_w{width}.txt"), "w") as f:
+        f.write("\n".join(expect) + "\n")
+    return counts
+
+
+def build(seed):
+    gen = Generator(seed)
+    rng = gen.rng
+    frames = []
+    plans = []
+
+    def add(kind, big_header=False, truncate=False, full_rate=False):
+        gen.plan = {}
+        frame = gen.next_frame(big_header)
+        frame.full_rate = full_rate
+        frame.received = frame.length
+        if truncate:
+            frame.received = int(rng.integers(1, min(frame.length, 4000)))
+            frame.extra_empty_beat = bool(rng.random() < 0.4)
+        frame.budget = frame.received
+        getattr(gen, kind)(frame)
+        assert len(frame.words) == frame.length
+        frames.append(frame)
+        plans.append(dict(gen.plan))
+
+    add("frame_mixed")
+    add("frame_min", big_header=True, full_rate=True)
+    add("frame_hec_fail", big_header=True)
+    add("frame_errored", big_header=True)
+    add("frame_pli_past", big_header=True)
+    add("frame_pli_past", big_header=True, full_rate=True)
+    for _ in range(16):
+        kind = ["frame_mixed", "frame_min", "frame_hec_fail", "frame_errored"][int(rng.integers(0, 4))]
+        add(kind, big_header=True, truncate=True, full_rate=bool(rng.random() < 0.5))
+    return frames, plans
+
+
+def main():
+    out_dir = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    os.makedirs(out_dir, exist_ok=True)
+    frames, plans = build(seed)
+    for lanes in (1, 2):
+        counts = write(out_dir, frames, plans, lanes)
+        print(f"w{32 * lanes}: " + ", ".join(f"{k} {v}" for k, v in counts.value.items()))
+
+
+if __name__ == "__main__":
+    main()
