@@ -4,26 +4,26 @@ module hbl_xgem_rx #(
     localparam int unsigned       W       = Cfg.width,
     localparam int unsigned       LANES   = W / 32
 ) (
-    input  logic                                                   clk,
+    input  logic                                                  clk,
     // rst_n also disables the checks at the end of the module
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                   rst_n,
+    input  logic                                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // the payload position comes with the first beat, so the lengths go unused
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hbl_xgtc_pkg::hbl_xgtc_frame_t                          frame,
+    input  hbl_xgtc_pkg::hbl_xgtc_frame_t                         frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hbl_xgtc_pkg::hbl_xgtc_pay_side_t                       pay_side,
-    input  logic                             [                W-1:0] pay_data,
-    input  logic                             [            LANES-1:0] pay_keep,
-    input  logic                             [            LANES-1:0] pay_errored,
-    input  hbl_xgtc_pkg::hbl_port_entry_t    [   Cfg.xgem_ports-1:0] port_table,
-    output logic                                                   m_tvalid,
-    output logic                             [                W-1:0] m_tdata,
-    output logic                             [              W/8-1:0] m_tkeep,
-    output logic                                                   m_tlast,
-    output tuser_t                                                 m_tuser,
-    output hbl_xgtc_pkg::hbl_xgem_rx_event_t                       events
+    input  hbl_xgtc_pkg::hbl_xgtc_pay_side_t                      pay_side,
+    input  logic                             [             W-1:0] pay_data,
+    input  logic                             [         LANES-1:0] pay_keep,
+    input  logic                             [         LANES-1:0] pay_errored,
+    input  hbl_xgtc_pkg::hbl_port_entry_t    [Cfg.xgem_ports-1:0] port_table,
+    output logic                                                  m_tvalid,
+    output logic                             [             W-1:0] m_tdata,
+    output logic                             [           W/8-1:0] m_tkeep,
+    output logic                                                  m_tlast,
+    output tuser_t                                                m_tuser,
+    output hbl_xgtc_pkg::hbl_xgem_rx_event_t                      events
 );
 
   import hbl_pkg::*;
@@ -340,10 +340,10 @@ module hbl_xgem_rx #(
 
   always_ff @(posedge clk) begin
     if (rec_valid) begin
-      cur_pos_q   <= rec_tag.pos;
-      cur_end_q   <= rec_tag.end_pos;
-      cur_tail_q  <= rec_field.pli[1:0];
-      cur_info_q  <= info;
+      cur_pos_q  <= rec_tag.pos;
+      cur_end_q  <= rec_tag.end_pos;
+      cur_tail_q <= rec_field.pli[1:0];
+      cur_info_q <= info;
     end
     if (d_valid && d_first) begin
       sfc_q <= pay_sfc_q;
@@ -537,8 +537,7 @@ module hbl_xgem_rx #(
     first_beat.last = first_last;
     first_beat.keep = '1;
     if (first_last) begin
-      first_beat.keep = (first_words == '0) ? '0 :
-          keep_mask(beat_bytes(first_words, tail_bytes));
+      first_beat.keep = (first_words == '0) ? '0 : keep_mask(beat_bytes(first_words, tail_bytes));
     end
     first_beat.data &= byte_mask(first_beat.keep);
     first_beat.tuser = tuser;
@@ -547,8 +546,7 @@ module hbl_xgem_rx #(
     second_beat.last = second_last;
     second_beat.keep = '1;
     if (second_last) begin
-      second_beat.keep =
-          keep_mask(beat_bytes(second_words, tail_bytes));
+      second_beat.keep = keep_mask(beat_bytes(second_words, tail_bytes));
     end
     second_beat.data &= byte_mask(second_beat.keep);
     second_beat.tuser = tuser;
@@ -644,7 +642,7 @@ module hbl_xgem_rx #(
       in_packet_q <= 1'b0;
       seen_q <= 1'b0;
     end else if (m_tvalid) begin
-      in_packet_q <= !m_tlast;
+      in_packet_q  <= !m_tlast;
       last_tuser_q <= out_tuser;
       if (!in_packet_q) begin
         seen_q <= 1'b1;

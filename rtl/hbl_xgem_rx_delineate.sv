@@ -1,36 +1,36 @@
 module hbl_xgem_rx_delineate #(
-    parameter  hbl_pkg::hbl_cfg_t Cfg       = hbl_pkg::HBL_CFG_XGSPON_W64,
-    localparam int unsigned       W         = Cfg.width,
-    localparam int unsigned       LANES     = W / 32,
-    localparam int unsigned       POS_BITS  = hbl_xgtc_pkg::XGTC_WORD_BITS,
-    localparam int unsigned       PLI_BITS  = hbl_xgtc_pkg::PLI_BITS
+    parameter  hbl_pkg::hbl_cfg_t Cfg      = hbl_pkg::HBL_CFG_XGSPON_W64,
+    localparam int unsigned       W        = Cfg.width,
+    localparam int unsigned       LANES    = W / 32,
+    localparam int unsigned       POS_BITS = hbl_xgtc_pkg::XGTC_WORD_BITS,
+    localparam int unsigned       PLI_BITS = hbl_xgtc_pkg::PLI_BITS
 ) (
-    input  logic                                     clk,
+    input  logic                                            clk,
     // rst_n also disables the checks at the end of the module
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_n,
+    input  logic                                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  hbl_xgtc_pkg::hbl_xgtc_pay_side_t         pay_side,
-    input  logic                         [  W-1:0]   pay_data,
-    input  logic                         [LANES-1:0] pay_keep,
-    input  logic                         [LANES-1:0] pay_errored,
+    input  hbl_xgtc_pkg::hbl_xgtc_pay_side_t                pay_side,
+    input  logic                             [       W-1:0] pay_data,
+    input  logic                             [   LANES-1:0] pay_keep,
+    input  logic                             [   LANES-1:0] pay_errored,
     // the beat, one cycle after the header it completes was found
-    output logic                                     beat_valid,
-    output logic                                     beat_first,
-    output logic                                     beat_last,
-    output logic                                     beat_truncated,
-    output logic                         [POS_BITS-1:0] beat_pos,
-    output logic                         [  W-1:0]   beat_data,
-    output logic                         [LANES-1:0] beat_keep,
-    output logic                         [LANES-1:0] beat_errored,
+    output logic                                            beat_valid,
+    output logic                                            beat_first,
+    output logic                                            beat_last,
+    output logic                                            beat_truncated,
+    output logic                             [POS_BITS-1:0] beat_pos,
+    output logic                             [       W-1:0] beat_data,
+    output logic                             [   LANES-1:0] beat_keep,
+    output logic                             [   LANES-1:0] beat_errored,
     // the header whose second word is in that beat
-    output logic                                     hdr_valid,
-    output logic                         [     63:0] hdr_code,
-    output logic                         [POS_BITS-1:0] hdr_pos,
-    output logic                         [POS_BITS-1:0] hdr_end,
-    output logic                         [PLI_BITS-1:0] hdr_pli,
-    output logic                                     hdr_errored,
-    output logic                                     hdr_dirty
+    output logic                                            hdr_valid,
+    output logic                             [        63:0] hdr_code,
+    output logic                             [POS_BITS-1:0] hdr_pos,
+    output logic                             [POS_BITS-1:0] hdr_end,
+    output logic                             [PLI_BITS-1:0] hdr_pli,
+    output logic                                            hdr_errored,
+    output logic                                            hdr_dirty
 );
 
   import hbl_xgtc_pkg::*;
@@ -143,13 +143,13 @@ module hbl_xgem_rx_delineate #(
     if (!rst_n) begin
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
-      in_last_q  <= 1'b0;
+      in_last_q <= 1'b0;
       in_truncated_q <= 1'b0;
       pos_next_q <= '0;
     end else begin
       in_valid_q <= pay_side.valid;
       in_first_q <= pay_side.valid && pay_side.first;
-      in_last_q  <= pay_side.valid && pay_side.last;
+      in_last_q <= pay_side.valid && pay_side.last;
       in_truncated_q <= pay_side.valid && pay_side.last && pay_side.truncated;
       if (pay_side.valid) begin
         pos_next_q <= pos + pos_t'(LANES);
@@ -251,15 +251,15 @@ module hbl_xgem_rx_delineate #(
     if (!rst_n) begin
       beat_valid <= 1'b0;
       beat_first <= 1'b0;
-      beat_last  <= 1'b0;
+      beat_last <= 1'b0;
       beat_truncated <= 1'b0;
-      hdr_valid  <= 1'b0;
+      hdr_valid <= 1'b0;
     end else begin
       beat_valid <= in_valid_q;
       beat_first <= in_first_q;
-      beat_last  <= in_last_q;
+      beat_last <= in_last_q;
       beat_truncated <= in_truncated_q;
-      hdr_valid  <= found;
+      hdr_valid <= found;
     end
   end
 
@@ -296,8 +296,7 @@ module hbl_xgem_rx_delineate #(
   endfunction
 
   ap_contiguous_keep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pay_side.valid |-> keep_contiguous(pay_keep))
+  assert property (@(posedge clk) disable iff (!rst_n) pay_side.valid |-> keep_contiguous(pay_keep))
   else $error("payload keep not contiguous from the first lane");
 
   ap_full_inner_beat :

@@ -277,6 +277,7 @@ class Counts:
 
     def __init__(self):
         self.value = dict.fromkeys(self.NAMES, 0)
+        self.cases = dict.fromkeys(["cut", "cut, last beat empty", "empty payload"], 0)
 
     def add(self, name):
         self.value[name] += 1
@@ -375,6 +376,11 @@ def expected_beats(frame, plan, counts, lanes):
         counts.add("delivered")
         if beats[-1][4]:
             counts.add("errored")
+        if cut:
+            counts.cases["cut"] += 1
+            counts.cases["cut, last beat empty"] += int(beats[-1][1] == 0)
+        elif pli == 0:
+            counts.cases["empty payload"] += 1
     return beats
 
 
@@ -455,6 +461,16 @@ def build(seed):
         frame.budget = frame.received
         getattr(gen, kind)(frame)
         assert len(frame.words) == frame.length
+        if truncate and rng.random() < 0.7:
+            # cut inside the last frame for an enabled port before the budget
+            enabled = {port for valid, port, _ in frame.table if valid}
+            targets = [pos for pos, (field, _) in gen.plan.items()
+                       if (field >> 19) & 0xFFFF in enabled and field >> 37
+                       and pos - frame.start + 2 < frame.budget]
+            if targets:
+                pos = max(targets)
+                words = (gen.plan[pos][0] >> 37) + 3 >> 2
+                frame.received = pos - frame.start + int(rng.integers(1, words + 2))
         frames.append(frame)
         plans.append(dict(gen.plan))
 
@@ -478,6 +494,7 @@ def main():
     for lanes in (1, 2):
         counts = write(out_dir, frames, plans, lanes)
         print(f"w{32 * lanes}: " + ", ".join(f"{k} {v}" for k, v in counts.value.items()))
+        print(f"w{32 * lanes}: " + ", ".join(f"{k} {v}" for k, v in counts.cases.items()))
 
 
 if __name__ == "__main__":

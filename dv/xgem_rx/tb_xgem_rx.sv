@@ -63,7 +63,7 @@ module tb_xgem_rx;
     if (!$value$plusargs("vectors=%s", dir)) begin
       $fatal(1, "no +vectors=DIR given");
     end
-    stim_fd = $fopen($sformatf("%s/stim_w%0d.txt", dir, W), "r");
+    stim_fd   = $fopen($sformatf("%s/stim_w%0d.txt", dir, W), "r");
     expect_fd = $fopen($sformatf("%s/expect_w%0d.txt", dir, W), "r");
     if (stim_fd == 0 || expect_fd == 0) begin
       $fatal(1, "cannot open the vectors for W = %0d in %s", W, dir);
@@ -136,8 +136,17 @@ module tb_xgem_rx;
         @(posedge clk);
         #1 idle_inputs();
       end else if (kind == "C") begin
-        status = $fscanf(stim_fd, "%d %d %d %h %h %h %h", value[0], value[1], value[2], value[3],
-                         value[4], value[5], value[6]);
+        status = $fscanf(
+            stim_fd,
+            "%d %d %d %h %h %h %h",
+            value[0],
+            value[1],
+            value[2],
+            value[3],
+            value[4],
+            value[5],
+            value[6]
+        );
         if (status != 7) $fatal(1, "bad C line");
         pay_side.valid = 1'b1;
         pay_side.first = value[0][0];
@@ -165,8 +174,16 @@ module tb_xgem_rx;
   bit expect_done;
 
   function automatic logic [EVENTS-1:0] event_bits(hbl_xgtc_pkg::hbl_xgem_rx_event_t e);
-    return {e.frame_delivered, e.frame_errored, e.frame_idle, e.frame_other_port,
-            e.hdr_corrected, e.loss_hec, e.loss_errored, e.loss_pli};
+    return {
+      e.frame_delivered,
+      e.frame_errored,
+      e.frame_idle,
+      e.frame_other_port,
+      e.hdr_corrected,
+      e.loss_hec,
+      e.loss_errored,
+      e.loss_pli
+    };
   endfunction
 
   initial begin
@@ -193,9 +210,21 @@ module tb_xgem_rx;
           $fatal(1, "beat %0d: unexpected beat (port %04h, word %0d)", beats_checked,
                  m_tuser.port_id, m_tuser.hdr_word);
         end
-        status = $fscanf(expect_fd, "%h %h %d %h %h %h %d %d %d %h %h", value[0], value[1],
-                         value[2], value[3], value[4], value[5], value[6], value[7], value[8],
-                         value[9], value[10]);
+        status = $fscanf(
+            expect_fd,
+            "%h %h %d %h %h %h %d %d %d %h %h",
+            value[0],
+            value[1],
+            value[2],
+            value[3],
+            value[4],
+            value[5],
+            value[6],
+            value[7],
+            value[8],
+            value[9],
+            value[10]
+        );
         if (status != 11) $fatal(1, "bad B line");
         expected.port_id = value[3][15:0];
         expected.key_index = value[4][1:0];
@@ -209,8 +238,8 @@ module tb_xgem_rx;
             m_tlast !== value[2][0] || m_tuser !== expected) begin
           $display("beat %0d: got data %h keep %h last %b user %h", beats_checked, m_tdata,
                    m_tkeep, m_tlast, m_tuser);
-          $display("beat %0d: exp data %h keep %h last %b user %h", beats_checked,
-                   value[0][W-1:0], value[1][W/8-1:0], value[2][0], expected);
+          $display("beat %0d: exp data %h keep %h last %b user %h", beats_checked, value[0][W-1:0],
+                   value[1][W/8-1:0], value[2][0], expected);
           $fatal(1, "beat %0d differs (header word %0d, SFC %0h)", beats_checked,
                  expected.hdr_word, expected.sfc);
         end
@@ -220,13 +249,30 @@ module tb_xgem_rx;
     end
   end
 
+  // how hard the output queue was driven
+
+  int queue_peak;
+  int double_beats;
+
+  initial begin
+    queue_peak   = 0;
+    double_beats = 0;
+    forever begin
+      @(negedge clk);
+      if (int'(u_dut.fifo_count_q) > queue_peak) queue_peak = int'(u_dut.fifo_count_q);
+      if (u_dut.second_valid) double_beats++;
+    end
+  end
+
   // end
 
   initial begin
     string kind;
     int status;
     int expected_count[EVENTS];
-    static string names[EVENTS] = '{
+    static
+    string
+    names[EVENTS] = '{
         "delivered",
         "errored",
         "idle",
@@ -243,9 +289,18 @@ module tb_xgem_rx;
     if (status != 1 || kind != "N") begin
       $fatal(1, "expected beats missing after beat %0d", beats_checked);
     end
-    status = $fscanf(expect_fd, "%d %d %d %d %d %d %d %d", expected_count[0], expected_count[1],
-                     expected_count[2], expected_count[3], expected_count[4], expected_count[5],
-                     expected_count[6], expected_count[7]);
+    status = $fscanf(
+        expect_fd,
+        "%d %d %d %d %d %d %d %d",
+        expected_count[0],
+        expected_count[1],
+        expected_count[2],
+        expected_count[3],
+        expected_count[4],
+        expected_count[5],
+        expected_count[6],
+        expected_count[7]
+    );
     if (status != EVENTS) $fatal(1, "bad N line");
     for (int i = 0; i < EVENTS; i++) begin
       $display("xgem_rx: %-12s %0d", names[i], event_count[i]);
@@ -258,6 +313,8 @@ module tb_xgem_rx;
     end
     $display("xgem_rx: W = %0d, %0d ports, %0d frames, %0d beats in, %0d beats out", W, PORTS,
              frames_sent, beats_sent, beats_checked);
+    $display("xgem_rx: %0d cycles with two beats out of the packing, queue peak %0d", double_beats,
+             queue_peak);
     $display("PASS tb_xgem_rx");
     $finish;
   end

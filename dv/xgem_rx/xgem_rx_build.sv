@@ -4,20 +4,20 @@ module xgem_rx_build #(
     localparam int unsigned       W     = Cfg.width,
     localparam int unsigned       LANES = W / 32
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  hbl_xgtc_pkg::hbl_xgtc_frame_t                        frame,
-    input  hbl_xgtc_pkg::hbl_xgtc_pay_side_t                     pay_side,
-    input  logic                             [              W-1:0] pay_data,
-    input  logic                             [          LANES-1:0] pay_keep,
-    input  logic                             [          LANES-1:0] pay_errored,
-    input  hbl_xgtc_pkg::hbl_port_entry_t    [ Cfg.xgem_ports-1:0] port_table,
-    output logic                                                 m_tvalid,
-    output logic                             [              W-1:0] m_tdata,
-    output logic                             [            W/8-1:0] m_tkeep,
-    output logic                                                 m_tlast,
-    output hbl_xgtc_pkg::hbl_xgem_tuser_t                        m_tuser,
-    output hbl_xgtc_pkg::hbl_xgem_rx_event_t                     events
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  hbl_xgtc_pkg::hbl_xgtc_frame_t                         frame,
+    input  hbl_xgtc_pkg::hbl_xgtc_pay_side_t                      pay_side,
+    input  logic                             [             W-1:0] pay_data,
+    input  logic                             [         LANES-1:0] pay_keep,
+    input  logic                             [         LANES-1:0] pay_errored,
+    input  hbl_xgtc_pkg::hbl_port_entry_t    [Cfg.xgem_ports-1:0] port_table,
+    output logic                                                  m_tvalid,
+    output logic                             [             W-1:0] m_tdata,
+    output logic                             [           W/8-1:0] m_tkeep,
+    output logic                                                  m_tlast,
+    output hbl_xgtc_pkg::hbl_xgem_tuser_t                         m_tuser,
+    output hbl_xgtc_pkg::hbl_xgem_rx_event_t                      events
 );
 
   hbl_xgem_rx #(
