@@ -90,7 +90,7 @@ module hbl_xgem_rx #(
       frame_sfc_q <= frame.sfc;
     end
     if (pay_side.valid && pay_side.first) begin
-      pay_sfc_q <= frame.valid ? frame.sfc : frame_sfc_q;
+      pay_sfc_q <= frame_sfc_q;
     end
   end
 

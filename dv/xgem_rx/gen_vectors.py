@@ -32,6 +32,8 @@ GENERATOR = 0b1_0101_0011_1001
 IDLE_PORT = 0xFFFF
 SLOTS = 4
 MAX_PLI = (1 << 14) - 1
+# the lookup sees the table this many cycles after the header's second word
+LOOKUP_CYCLES = 6
 
 BCH = galois.BCH(63, 51)
 
@@ -283,7 +285,7 @@ class Counts:
         self.value[name] += 1
 
 
-def walk(frame, plan, counts):
+def walk(frame, plan, counts, table_for):
     """Yield (header position, fields, payload words) of each frame to deliver.
 
     plan maps a header position to (field, flips) as sent, so the decode
@@ -293,8 +295,8 @@ def walk(frame, plan, counts):
     received = frame.received
     end_words = frame.start + received
     pos = frame.start
-    table = [(port, omci) for valid, port, omci in frame.table if valid]
     while XGTC_WORDS - pos >= 2 and pos + 2 <= end_words:
+        table = [(port, omci) for valid, port, omci in table_for(pos) if valid]
         i = pos - frame.start
         if frame.errored[i] or frame.errored[i + 1]:
             counts.add("loss_errored")
@@ -324,13 +326,13 @@ def walk(frame, plan, counts):
         pos = end
 
 
-def expected_beats(frame, plan, counts, lanes):
+def expected_beats(frame, plan, counts, lanes, table_for):
     beats = []
     total = frame.start + frame.received
     last_beat_first = frame.start + ((frame.received - 1) // lanes) * lanes
     if empty_last_beat(frame, lanes):
         last_beat_first = total
-    for pos, field, omci, pli, end in walk(frame, plan, counts):
+    for pos, field, omci, pli, end in walk(frame, plan, counts, table_for):
         user = dict(port=(field >> 19) & 0xFFFF, key=(field >> 35) & 3,
                     options=(field >> 1) & 0x3FFFF, lf=field & 1, omci=omci,
                     sfc=frame.sfc, hdr=pos)
@@ -396,20 +398,59 @@ def write(out_dir, frames, plans, lanes):
     expect = []
     counts = Counts()
     slot_state = [None] * SLOTS
-    stim.append("I 8")
-    for frame, plan in zip(frames, plans):
-        # the table changes only while no header is on its way to the lookup
-        stim.append("I 16")
-        for slot, entry in enumerate(frame.table):
+    cycle = 0
+
+    def idle(count):
+        nonlocal cycle
+        stim.append(f"I {count}")
+        cycle += count
+
+    def set_table(table):
+        for slot, entry in enumerate(table):
             if slot_state[slot] != entry:
                 stim.append(f"T {slot} {entry[0]} {entry[1]:x} {entry[2]}")
                 slot_state[slot] = entry
-        stim.append("I 24")
+
+    idle(8)
+    for frame, plan in zip(frames, plans):
+        # between frames the table changes only while no header is on its
+        # way to the lookup
+        idle(16)
+        set_table(frame.table)
+        idle(24)
         stim.append(f"F {frame.sfc:x} {frame.bwmap_len:x} {frame.ploams:x}")
-        stim.append(f"I {int(rng.integers(1, 6))}")
+        cycle += 1
+        idle(int(rng.integers(1, 6)))
         total = frame.received
         beats = (total + lanes - 1) // lanes
+        # within a frame a change applies to the headers whose second word
+        # came in at most LOOKUP_CYCLES cycles before it
+        changes = []
+        change_beats = {}
+        if rng.random() < 0.6:
+            # aim at a header: at full rate the change comes exactly at its
+            # lookup or one cycle after it
+            headers = [pos for pos in plan
+                       if (pos + 1 - frame.start) // lanes + LOOKUP_CYCLES + 1 < beats]
+            for pos in rng.choice(headers, size=min(3, len(headers)), replace=False):
+                port = (plan[int(pos)][0] >> 19) & 0xFFFF
+                beat = (int(pos) + 1 - frame.start) // lanes + LOOKUP_CYCLES
+                change_beats[beat + int(rng.integers(0, 2))] = port
+        beat_cycle = []
         for b in range(beats):
+            if b in change_beats:
+                table = list(slot_state)
+                slots = [k for k in range(SLOTS) if table[k][1] == change_beats[b]]
+                slot = int(rng.choice(slots)) if slots else int(rng.integers(0, SLOTS))
+                valid, port, omci = table[slot]
+                if rng.random() < 0.7:
+                    valid ^= 1
+                else:
+                    omci ^= 1
+                table[slot] = (valid, port, omci)
+                set_table(table)
+                changes.append((cycle, table))
+            beat_cycle.append(cycle)
             words = []
             keep = 0
             errs = 0
@@ -426,11 +467,23 @@ def write(out_dir, frames, plans, lanes):
             truncated = int(last and frame.received < frame.length)
             stim.append(f"C {int(b == 0)} {last} {truncated} {frame.start:x} {keep:x} {errs:x} "
                         f"{data:x}")
+            cycle += 1
             if not frame.full_rate and rng.random() < 0.25:
-                stim.append(f"I {int(rng.integers(1, 4))}")
+                idle(int(rng.integers(1, 4)))
         if empty_last_beat(frame, lanes):
             stim.append(f"C 0 1 1 {frame.start:x} 0 0 {int(rng.integers(0, 1 << 32)):x}")
-        for value, keep, last, user, errored in expected_beats(frame, plan, counts, lanes):
+            cycle += 1
+
+        def table_for(pos, frame=frame, changes=changes, beat_cycle=beat_cycle):
+            seen = beat_cycle[(pos + 1 - frame.start) // lanes] + LOOKUP_CYCLES
+            table = frame.table
+            for when, changed in changes:
+                if when <= seen:
+                    table = changed
+            return table
+
+        for value, keep, last, user, errored in expected_beats(frame, plan, counts, lanes,
+                                                               table_for):
             expect.append(f"B {value:x} {keep:x} {last} {user['port']:x} {user['key']:x} "
                           f"{user['options']:x} {user['lf']} {user['omci']} {errored} "
                           f"{user['sfc']:x} {user['hdr']:x}")
