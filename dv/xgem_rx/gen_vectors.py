@@ -236,7 +236,7 @@ class Generator:
             pos = int(rng.choice(late))
             i = pos - frame.start
             which = int(rng.integers(0, 3))
-            if which == 0:
+            if frame.budget == frame.length or which == 0:
                 # a header with a valid HEC and a wrong PLI
                 field = pack_field(int(rng.integers(0, MAX_PLI + 1)), 0,
                                    int(rng.choice(self.pool)), 0, 1)
@@ -514,7 +514,7 @@ def build(seed):
         frame.budget = frame.received
         getattr(gen, kind)(frame)
         assert len(frame.words) == frame.length
-        if truncate and rng.random() < 0.7:
+        if truncate and rng.random() < 0.9:
             # cut inside the last frame for an enabled port before the budget
             enabled = {port for valid, port, _ in frame.table if valid}
             targets = [pos for pos, (field, _) in gen.plan.items()
@@ -533,7 +533,7 @@ def build(seed):
     add("frame_errored", big_header=True)
     add("frame_pli_past", big_header=True)
     add("frame_pli_past", big_header=True, full_rate=True)
-    for _ in range(16):
+    for _ in range(24):
         kind = ["frame_mixed", "frame_min", "frame_hec_fail", "frame_errored"][int(rng.integers(0, 4))]
         add(kind, big_header=True, truncate=True, full_rate=bool(rng.random() < 0.5))
     return frames, plans
