@@ -5,6 +5,7 @@ hbl_xgtc_regs_pkg.sv
 // downstream
 hbl_xgtc_ds_parse.sv
 hbl_xgtc_ploam_rx.sv
+hbl_xgem_rx_delineate.sv
 hbl_xgem_rx.sv
 
 // registers
