@@ -2286,10 +2286,296 @@ pop.
    * - ``dropped_full``
      - an addressed message is dropped because the FIFO was full
 
-XGEM delineation
-~~~~~~~~~~~~~~~~
+XGEM receive
+~~~~~~~~~~~~
 
-This subsection is written with the XGEM delineation unit.
+``hbl_xgem_rx`` finds the XGEM frames in the payload of every XGTC frame that
+the frame parser passes on, keeps those whose XGEM Port-ID is enabled in the
+Port-ID table, and delivers their payload on the XGEM stream master. Frames
+of other ports and idle frames are counted and dropped. The block is on the
+line clock, takes a payload beat every cycle and has no backpressure.
+
+Ports
+^^^^^
+
+The block takes ``Cfg`` and a type parameter ``tuser_t`` (default
+``hbl_xgtc_pkg::hbl_xgem_tuser_t``), which must be 106 bits wide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - line clock
+   * - ``rst_n``
+     - in
+     - 1
+     - line reset, active low, asynchronous assertion
+   * - ``frame``
+     - in
+     - ``hbl_xgtc_frame_t``
+     - frame record from the parser; its SFC goes into TUSER
+   * - ``pay_side``
+     - in
+     - ``hbl_xgtc_pay_side_t``
+     - payload beat: valid, first, last, truncated, ``start_word``
+   * - ``pay_data``
+     - in
+     - W
+     - payload beat, first payload byte in bits W-1 to W-8 of the first beat
+   * - ``pay_keep``
+     - in
+     - W/32
+     - one bit for each 4-byte lane
+   * - ``pay_errored``
+     - in
+     - W/32
+     - lane from an uncorrectable codeword
+   * - ``port_table``
+     - in
+     - ``xgem_ports`` x 18
+     - Port-ID table: valid, Port-ID, OMCI
+   * - ``m_tvalid``
+     - out
+     - 1
+     - XGEM stream beat
+   * - ``m_tdata``
+     - out
+     - W
+     - payload bytes
+   * - ``m_tkeep``
+     - out
+     - W/8
+     - byte keep, partial on the last beat only
+   * - ``m_tlast``
+     - out
+     - 1
+     - last beat of an XGEM frame
+   * - ``m_tuser``
+     - out
+     - 106
+     - ``tuser_t``, see below
+   * - ``events``
+     - out
+     - ``hbl_xgem_rx_event_t``
+     - one-cycle events for the counters
+
+The first word of a beat is in bits W-1 to W-32, and its ``pay_keep`` and
+``pay_errored`` bits are the most significant ones. Every payload beat but the
+last keeps all its lanes, and the last keeps its first j lanes (0 <= j <=
+W/32). A payload of the full frame ends on the beat holding XGTC word 33,857.
+A payload cut by loss of sync ends early with ``last`` and ``truncated``. The
+frame record comes before the first beat of its payload.
+
+Word positions are 4-byte word numbers in the XGTC frame, HLend being word 0.
+The payload starts at ``start_word``, which the first beat carries.
+
+Delineation
+^^^^^^^^^^^
+
+The payload is a chain of XGEM frames. Each starts with an 8-byte header,
+whose fields are sent most significant first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - PLI
+     - 14
+     - payload length in bytes, 0 to 16,383
+   * - Key index
+     - 2
+     - encryption key, passed on
+   * - XGEM Port-ID
+     - 16
+     - port; 0xFFFF marks an idle XGEM frame
+   * - Options
+     - 18
+     - passed on
+   * - LF
+     - 1
+     - last fragment of an SDU
+   * - HEC
+     - 13
+     - BCH(63,51) check bits of the 51 bits above, then an even parity bit
+       over all 64 bits
+
+The payload follows the header and is padded to a multiple of 4 bytes. The
+first header is at ``start_word``, and each next header at the header's word
++ 2 + ceil(PLI / 4). Delineation goes on while at least 8 bytes remain
+before word 33,858. A remainder of 4 bytes is skipped.
+
+The HEC decode corrects up to two bit errors anywhere in the header and
+detects three. A header is judged by the first of these rules that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header
+     - Outcome
+     - Event
+   * - either word from an uncorrectable codeword (``pay_errored``)
+     - delineation lost for the rest of the XGTC frame
+     - ``loss_errored``
+   * - HEC uncorrectable
+     - delineation lost for the rest of the XGTC frame
+     - ``loss_hec``
+   * - frame end (header word + 2 + ceil(PLI / 4)) past word 33,858
+     - delineation lost for the rest of the XGTC frame
+     - ``loss_pli``
+   * - Port-ID 0xFFFF
+     - idle XGEM frame, dropped
+     - ``frame_idle``
+   * - Port-ID equal to a valid table entry
+     - delivered
+     - ``frame_delivered`` on its last beat
+   * - any other Port-ID
+     - dropped
+     - ``frame_other_port``
+
+A header from an uncorrectable codeword loses delineation even when its HEC
+decodes, because such a header can decode with a wrong PLI and lead the
+delineation into clean payload. ``hdr_corrected`` is raised for every header
+judged by the rules above whose HEC corrected at least one bit, including one
+that then loses delineation on its PLI. Headers after a loss are not judged
+and raise no event. Delineation restarts at the first beat of the next XGTC
+frame.
+
+An idle XGEM frame (ITU-T G.987.3, clause 9, XGEM framing) is recognized by
+its Port-ID alone. Its PLI is followed as for any other frame, and a table
+entry holding 0xFFFF never matches.
+
+Port-ID table
+^^^^^^^^^^^^^
+
+A header matches when an entry with ``valid`` set holds its Port-ID. Several
+matching entries deliver the frame once, with OMCI set when any of them has
+it. The lookup uses the table as it stands 6 cycles after the beat holding
+the header's second word is presented, so a change made between XGTC frames
+applies to the whole of the next one.
+
+XGEM stream
+^^^^^^^^^^^
+
+A delivered XGEM frame is one packet holding its PLI payload bytes, padding
+dropped. Byte k of the payload is in beat k div (W/8), in bits W-1-8j down to
+W-8-8j with j = k mod (W/8), and its ``m_tkeep`` bit is W/8-1-j. Every beat
+but the last keeps all its bytes. The last beat keeps its first
+((PLI - 1) mod (W/8)) + 1 bytes, and bytes not kept are zero. A delivered
+frame with PLI 0 is one beat with ``m_tkeep`` 0, ``m_tdata`` 0 and
+``m_tlast``, so its TUSER, LF included, reaches the sink.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - Field
+     - Meaning
+   * - 105:90
+     - ``port_id``
+     - XGEM Port-ID
+   * - 89:88
+     - ``key_index``
+     - key index
+   * - 87:70
+     - ``options``
+     - options field
+   * - 69
+     - ``lf``
+     - last fragment
+   * - 68
+     - ``omci``
+     - the matching table entry is the OMCI port
+   * - 67
+     - ``errored``
+     - a payload byte so far came from an uncorrectable codeword, or the
+       frame was cut by truncation
+   * - 66:16
+     - ``sfc``
+     - superframe counter of the XGTC frame
+   * - 15:0
+     - ``hdr_word``
+     - word position of the XGEM header in the XGTC frame
+
+Every TUSER field but ``errored`` is the same on all beats of a packet.
+``errored`` is set from the beat that carries the first byte from an
+uncorrectable codeword (``pay_errored``) to the end of the packet, so the last
+beat tells whether the frame is errored. The header does not
+set it. ``hdr_word`` increases from packet to packet within an XGTC frame.
+
+A payload word leaves 10 cycles after the beat that brought it in. At
+W = 64 a frame whose payload starts in the second lane is realigned, so a
+word can wait one beat for the word that completes its output beat. A frame
+that ends then can give two beats at once, and the second waits in a 4-beat
+output queue, which the header of the next frame drains.
+
+Truncation
+^^^^^^^^^^
+
+When the payload ends with ``truncated`` while a delivered XGEM frame is
+open (its header judged, not all of its payload words received), the packet
+ends on the beats made from that last payload beat. The payload words
+received are delivered with all 4 bytes of each kept, and the last beat has
+``m_tlast`` and ``errored``. When no word is left to carry, the last beat has
+``m_tkeep`` 0. A header cut by truncation is not judged, and a frame that the
+last beat completes ends normally.
+
+Events
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raised for
+   * - ``frame_delivered``
+     - the last beat of every packet on the stream
+   * - ``frame_errored``
+     - the last beat of a packet with ``errored``
+   * - ``frame_idle``
+     - an idle XGEM frame
+   * - ``frame_other_port``
+     - a frame whose Port-ID matches no valid entry
+   * - ``hdr_corrected``
+     - a judged header whose HEC corrected one or two bits
+   * - ``loss_hec``
+     - delineation lost on an uncorrectable header
+   * - ``loss_errored``
+     - delineation lost on a header from an uncorrectable codeword
+   * - ``loss_pli``
+     - delineation lost on a PLI past the payload
+
+Errors
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - header with one or two bit errors
+     - corrected, ``hdr_corrected``, frame handled as usual
+   * - header uncorrectable
+     - rest of the XGTC frame dropped, ``loss_hec``
+   * - header with a word from an uncorrectable codeword
+     - rest of the XGTC frame dropped, ``loss_errored``
+   * - PLI past the payload
+     - rest of the XGTC frame dropped, ``loss_pli``
+   * - payload byte from an uncorrectable codeword
+     - frame delivered with ``errored``, ``frame_errored``
+   * - payload truncated inside a delivered frame
+     - packet ends with ``m_tlast`` and ``errored``, ``frame_errored``
+   * - remainder under 8 bytes at the payload end
+     - skipped, no event
+   * - idle XGEM frame, or Port-ID not enabled
+     - dropped, ``frame_idle`` or ``frame_other_port``
 
 Errors and mode changes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2663,8 +2949,9 @@ reaches the lookup after the write has completed sees the new entry. One
 that reached it earlier sees the old entry. Either way it sees one whole
 entry and never a mix. An Alloc-ID matches the valid entry that holds it.
 The index of the matching entry is the T-CONT index used upstream. When two
-valid entries hold the same Alloc-ID or Port-ID, the entry with the lowest
-index is used. Both tables are empty after a line reset.
+valid entries hold the same Alloc-ID, the entry with the lowest index is
+used. An XGEM frame whose Port-ID several valid entries hold is delivered
+once, with OMCI set when any of them has it. Both tables are empty after a line reset.
 
 Counters
 ~~~~~~~~
