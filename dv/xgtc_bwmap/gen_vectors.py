@@ -90,6 +90,7 @@ class Model:
         self.grants = []
         self.popped = []
         self.counts = dict.fromkeys(EVENTS, 0)
+        self.clamped = 0
         self.reset()
 
     def reset(self):
@@ -128,6 +129,7 @@ class Model:
             self.lfsr = lfsr_step(self.lfsr)
             room = max(self.frame_words - 1 - start, 0)
             bound = min(self.random_range, room)
+            self.clamped += int(room < self.random_range)
             delay = ((self.lfsr & 0xFFFF) * (bound + 1)) >> 16
             assert delay <= bound
         self.grants.append(dict(
@@ -233,7 +235,7 @@ class Writer:
 
     # one downstream frame: structures as (field, errors, errored)
 
-    def frame(self, sfc, structures, truncate=None, ploam_units=0):
+    def frame(self, sfc, structures, truncate=None, ploam_units=0, settle=True):
         sent = structures if truncate is None else structures[:truncate]
         bwmap_len = len(structures)
         self.model.frame(sfc)
@@ -249,7 +251,8 @@ class Writer:
             self.model.map_end()
         for _ in range(ploam_units):
             self.op(OP_UNIT, self.rng.getrandbits(64) | (1 << 70))
-        self.op(OP_WAIT, 24)
+        if settle:
+            self.op(OP_WAIT, 24)
 
     def files(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)
@@ -271,9 +274,15 @@ class Writer:
             values = [len(self.ops), len(self.model.grants), len(self.model.popped)]
             values += [self.model.counts[name] for name in EVENTS]
             f.writelines(f"{value:08x}\n" for value in values)
-        delays = [g["delay"] for g in self.model.grants]
-        return dict(self.model.counts, grants=len(delays), popped=len(self.model.popped),
-                    delayed=sum(1 for d in delays if d))
+        grants = self.model.grants
+        summary = dict(self.model.counts, grants=len(grants), popped=len(self.model.popped),
+                       delayed=sum(1 for g in grants if g["delay"]),
+                       saturated=sum(1 for g in grants if g["length"] == LENGTH_MAX),
+                       clamped=self.model.clamped)
+        # every case the bench is for must have occurred
+        missing = [name for name, value in summary.items() if value == 0]
+        assert not missing, f"no case of {', '.join(missing)}"
+        return summary
 
 
 def build_vectors(build, seed, out_dir):
@@ -485,6 +494,17 @@ def build_vectors(build, seed, out_dir):
     w.mode(1, 1)
     w.frame(next_sfc(), random_map(max_grants, capacity))
     w.op(OP_WAIT, 40)
+    w.line_reset()
+
+    # line reset in the middle of a map, with bursts still waiting; ten clean
+    # structures of other ONUs before it have closed every burst and raise no
+    # event, and the next frame record comes in the first cycle after it
+    w.mode(1, 1)
+    items = random_map(max_grants, capacity)
+    items += [structure(rng.choice(foreign), rng.randrange(0, frame_words)) for _ in range(10)]
+    cut = len(items)
+    items += random_map(max_grants, capacity)
+    w.frame(next_sfc(), items, truncate=cut, settle=False)
     w.line_reset()
     w.mode(0, 0)
     for _ in range(4):

@@ -276,7 +276,6 @@ module tb_xgtc_bwmap #(
           rst_n = 1'b0;
           repeat (3) @(posedge clk);
           #1 rst_n = 1'b1;
-          @(posedge clk);
         end
         OP_END:  break;
         default: $fatal(1, "op %0d: bad code %0d", index, value[127:124]);
