@@ -436,16 +436,24 @@ module hbl_xgtc_bwmap #(
 
   int unsigned lists_committed_q;
   int unsigned lists_popped_q;
+  int unsigned grants_taken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lists_committed_q <= 0;
       lists_popped_q <= 0;
+      grants_taken_q <= 0;
     end else begin
       lists_committed_q <= lists_committed_q + 32'(accept_burst);
       lists_popped_q <= lists_popped_q + 32'(alloc_pop && alloc_head_valid && alloc_head.last);
+      grants_taken_q <= grants_taken_q + 32'(grant_valid && grant_ready);
     end
   end
+
+  ap_list_before_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> grants_taken_q < lists_committed_q)
+  else $error("a descriptor offered before its allocation list is in the queue");
 
   ap_lists_popped :
   assert property (@(posedge clk) disable iff (!rst_n) lists_popped_q <= lists_committed_q)

@@ -144,6 +144,10 @@ module hbl_xgtc_bwmap_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_en && !rollback |-> !full)
   else $error("write to a full queue");
 
+  ap_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(used_q) <= DEPTH)
+  else $error("queue holds more than its depth");
+
   ap_commit_or_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback))
   else $error("commit and rollback in one cycle");
