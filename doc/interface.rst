@@ -1719,9 +1719,10 @@ sublayer will turn this ONU's allocations into the PHY's grant descriptors
 and build the XGTC burst of every issued grant. ``hbl_onu_phy`` keeps its own
 ports and can still be used alone.
 
-The bandwidth map unit, the upstream framer, the PLOAMu transmit FIFO and
-XGEM transmit are not yet built, and their behaviour is specified when they
-are. Until then ``hbl_xgtc`` passes no grant to the PHY, sends no payload,
+The bandwidth map unit is built but not yet connected, because the PHY's
+grant descriptor does not yet carry the start-reference bit that its grants
+need. The upstream framer, the PLOAMu transmit FIFO and XGEM transmit are not
+yet built, and their behaviour is specified when they are. Until then ``hbl_xgtc`` passes no grant to the PHY, sends no payload,
 holds ``sdu_req_valid`` and ``s_sdu_tready`` at 0 and ignores
 ``dying_gasp``. Their registers exist and hold what software writes.
 
@@ -2577,6 +2578,282 @@ Errors
    * - idle XGEM frame, or Port-ID not enabled
      - dropped, ``frame_idle`` or ``frame_other_port``
 
+Bandwidth map
+~~~~~~~~~~~~~
+
+The bandwidth map unit (``hbl_xgtc_bwmap``) takes the allocation structures
+of every accepted frame from the frame parser, at up to one structure a
+cycle. It decodes each structure's HEC, looks its Alloc-ID up in the Alloc-ID
+table and groups this ONU's allocations into bursts. Each burst becomes one
+grant descriptor for the PHY, and its allocation list enters the allocation
+queue that the upstream framer reads. Descriptors and lists leave in the
+same order, the order of the bursts in the bandwidth maps.
+
+.. list-table:: Ports of ``hbl_xgtc_bwmap`` (line clock)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``frame``
+     - in
+     - ``hbl_xgtc_frame_t``
+     - frame record from the parser, before the frame's units
+   * - ``unit``
+     - in
+     - ``hbl_xgtc_unit_t``
+     - header units from the parser; only units of kind ``HBL_UNIT_ALLOC``
+       are used
+   * - ``alloc_table``
+     - in
+     - ``alloc_ids`` entries
+     - Alloc-ID table (``ALLOC_ENTRY``\ a)
+   * - ``profile_fec``
+     - in
+     - 4
+     - ``FEC_CTRL.fec_on``, one bit per burst profile
+   * - ``random_range``
+     - in
+     - 16
+     - ``RANDOM_DELAY.range``
+   * - ``random_seed``
+     - in
+     - 32
+     - ``RANDOM_SEED.seed``
+   * - ``random_seed_load``
+     - in
+     - 1
+     - one-cycle pulse after a write of ``RANDOM_SEED``
+   * - ``grant_valid``
+     - out
+     - 1
+     - a descriptor is offered to the PHY
+   * - ``grant_ready``
+     - in
+     - 1
+     - the PHY takes the descriptor
+   * - ``grant``
+     - out
+     - ``grant_req_t``
+     - grant descriptor
+   * - ``grant_start_ref``
+     - out
+     - 1
+     - start reference of the descriptor, always 1
+   * - ``alloc_head``
+     - out
+     - ``hbl_xgtc_alloc_t``
+     - oldest allocation in the queue
+   * - ``alloc_head_valid``
+     - out
+     - 1
+     - ``alloc_head`` holds an allocation
+   * - ``alloc_pop``
+     - in
+     - 1
+     - removes the head allocation; ignored while ``alloc_head_valid`` is 0
+   * - ``alloc_count``
+     - out
+     - ceil(log2(depth + 1))
+     - allocations in the queue
+   * - ``events``
+     - out
+     - ``hbl_bwmap_event_t``
+     - one-cycle event pulses
+
+Structures and the table
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A structure is accepted when its HEC decodes, with up to two bit errors
+corrected, and none of its bytes came from an uncorrectable codeword
+(``errored``). A structure with three bit errors is always detected. A
+structure with a byte from an uncorrectable codeword is dropped even when
+its HEC decodes, because a miscorrected HEC can pass. Every dropped structure
+raises ``alloc_fail``. An accepted structure that was not a codeword as
+received, in any of its 64 bits, raises ``alloc_corrected``.
+
+An accepted structure matches the valid table entry with its Alloc-ID, and
+the lowest such index when several hold it. The index is the T-CONT index of
+the allocation. The table is read when the structure reaches the lookup, as
+described under Tables, and the entry's ``random_delay`` flag is read in the
+same cycle. A match raises ``alloc_matched``, and a match with the FWI bit
+set also raises ``fwi``. Structures that match no entry belong to other ONUs
+and are ignored.
+
+Bursts
+^^^^^^
+
+The structures of a map are taken in order:
+
+- A matched structure with StartTime other than 0xFFFF opens a burst.
+- A matched structure with StartTime 0xFFFF joins the open burst when the
+  structure just before it in the map opened or joined that burst.
+  Otherwise it is an orphan. It is dropped and raises ``chain_orphan``.
+- Any other structure, dropped or not matched, closes the open burst.
+- The end of the map (the structure numbered ``bwmap_len``) closes the open
+  burst. A map cut short by truncation ends with an errored unit, which
+  closes it. A map cut exactly between two structures leaves its burst open
+  until the next frame record closes it.
+
+A burst's first allocation gives its StartTime, burst profile, PLOAMu flag
+and Alloc-ID entry. Every allocation of the burst, the first included, is
+one entry of its list in map order.
+
+Grant descriptor
+^^^^^^^^^^^^^^^^
+
+A closed burst that is not dropped gives one descriptor. P is the PLOAMu
+flag of its first allocation, and the sum runs over the GrantSize of every
+allocation of the burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``tag``
+     - count of descriptors taken since the line reset, modulo 256
+   * - ``sfc_low``
+     - SFC bits 7 to 0 of the frame whose map opened the burst
+   * - ``start``
+     - StartTime + d, with the random delay d below (0 for an entry
+       without ``random_delay``)
+   * - ``length``
+     - min(65,535, 2 + 12 P + sum of GrantSize)
+   * - ``profile``
+     - burst profile, zero-extended
+   * - ``fec_on``
+     - bit ``profile`` of ``profile_fec``
+   * - ``seed``
+     - the frame's 51-bit SFC followed by bits 6 to 0 of StartTime as
+       received in the map
+   * - ``grant_start_ref``
+     - 1
+
+The length counts the XGTC header word, the PLOAMu (12 words) when the first
+allocation asks for it, the GrantSize words of every allocation, which hold
+its DBRu and XGEM frames, and the trailer word. A sum above 65,535 gives
+65,535, which is above the upstream frame length, so the PHY rejects the
+grant as BAD_FRAME. The seed keeps the received StartTime because the OLT
+does not know the random delay.
+
+Random delay
+^^^^^^^^^^^^
+
+A burst whose first allocation's entry has ``random_delay`` set is delayed
+by
+
+::
+
+    room  = F - 1 - StartTime   (0 when StartTime >= F - 1)
+    B     = min(random_range, room)
+    d     = floor(r (B + 1) / 65,536)
+
+where F is the upstream frame length in words (9,720 in XG-PON and 38,880 in
+XGS-PON) and r is bits 15 to 0 of the delay generator's state after one step.
+So 0 <= d <= B, and ``start`` stays within the upstream frame. The generator
+is a 32-bit register s, stepped as s = (s << 1 | (s[31] ^ s[21] ^ s[1] ^ s[0]))
+modulo 2^32 (x^32 + x^22 + x^2 + x + 1). It steps once for every random-delay
+burst that is not dropped, and for no other burst. A line reset sets it
+to 1. ``random_seed_load`` loads ``random_seed``. A draw in the cycle of the
+load uses the state before the load, and the loaded value replaces its step.
+``profile_fec`` is read in the cycle the burst closes and ``random_range``
+two cycles later, so a change takes effect for bursts closed after it.
+
+Allocation queue and descriptor FIFO
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The allocation queue holds ``max_allocs`` x (``max_eqd_frames`` + 2)
+allocations in a RAM. Its entries are ``hbl_xgtc_alloc_t`` records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``tcont``
+     - T-CONT index (the matching table index)
+   * - ``dbru``
+     - DBRu flag of the allocation
+   * - ``ploamu``
+     - PLOAMu flag of the allocation
+   * - ``grant_size``
+     - GrantSize
+   * - ``last``
+     - 1 on the burst's last allocation only
+
+The allocations of an open burst are written as they arrive but are seen on
+``alloc_head`` and in ``alloc_count`` only when the burst closes and is
+accepted, all at once. A list is therefore never split, and it is in the
+queue before its descriptor is offered. ``alloc_head`` is valid while
+``alloc_head_valid`` is 1 and changes only after a pop. One allocation can be
+popped in every cycle. A place in the queue is freed when its allocation is
+popped, and the allocations of an open burst take places while they wait.
+
+The descriptor FIFO holds ``max_grants`` descriptors. A descriptor takes its
+place when its burst closes and frees it when the PHY takes it, at an edge
+with ``grant_valid`` and ``grant_ready`` high. ``grant`` is stable while
+``grant_valid`` is high and ``grant_ready`` low.
+
+Drops
+^^^^^
+
+A burst is dropped whole, leaving no descriptor and no allocation, and it
+draws no random delay. The checks are made when the burst closes, in this
+order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Event
+   * - one of its allocations arrived while the queue held ``max_allocs`` x
+       (``max_eqd_frames`` + 2) allocations
+     - ``allocs_dropped`` (``ALLOCS_DROPPED``)
+   * - the descriptor FIFO holds ``max_grants`` descriptors, counting those
+       of closed bursts not yet taken by the PHY
+     - ``burst_dropped`` (``BURSTS_DROPPED``)
+
+Events
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counter
+     - Raised for
+   * - ``alloc_corrected``
+     - ``ALLOC_CORRECTED``
+     - an accepted structure that was corrected
+   * - ``alloc_fail``
+     - ``ALLOC_FAILS``
+     - a structure dropped as uncorrectable or errored
+   * - ``alloc_matched``
+     - ``ALLOC_MATCHED``
+     - an accepted structure that matched a valid entry, orphans included
+   * - ``chain_orphan``
+     - ``CHAIN_ORPHANS``
+     - a matched chained structure with no burst to join
+   * - ``fwi``
+     - ``FWI``
+     - a matched structure with the FWI bit set
+   * - ``burst_dropped``
+     - ``BURSTS_DROPPED``
+     - a burst dropped because the descriptor FIFO was full
+   * - ``allocs_dropped``
+     - ``ALLOCS_DROPPED``
+     - a burst dropped because the allocation queue was full
+
+Line reset
+^^^^^^^^^^
+
+A line reset empties the allocation queue and the descriptor FIFO, closes
+the open burst without a descriptor, sets the delay generator to 1 and the
+tag count to 0. Descriptors not yet taken and allocations not yet popped are
+lost.
+
 Errors and mode changes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2982,7 +3259,7 @@ started and none that occurred after the write completed.
      - allocation structures accepted after correction
    * - 0x310
      - ``ALLOC_FAILS``
-     - allocation structures dropped as uncorrectable
+     - allocation structures dropped as uncorrectable or errored
    * - 0x314
      - ``ALLOC_MATCHED``
      - allocation structures that matched a valid Alloc-ID entry
