@@ -174,42 +174,42 @@ grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 85,703 | 17,176 | 15,038 | 6 | +109 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 114,236 | 18,997 | 19,045 | 7 | +1,349 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 83,155 | 17,057 | 14,767 | 6 | +181 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 111,296 | 18,872 | 18,672 | 7 | +1,051 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 85,728 | 17,173 | 15,030 | 6 | +35 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 113,917 | 18,995 | 19,046 | 7 | +876 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,182 | 17,054 | 14,762 | 6 | +34 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 110,972 | 18,870 | 18,646 | 7 | +1,098 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,564 | 3,546 | 1,745 | 3,500 |
-| frame synchronizer | 493 | 3,600 | 396 | 3,488 |
-| PSBd decoder | 884 | 4,052 | 830 | 4,065 |
-| descrambler | 2,251 | 5,334 | 2,025 | 5,191 |
-| RS decoder control | 1,777 | 5,053 | 1,847 | 4,918 |
-| RS syndromes | 1,750 | 4,963 | 2,016 | 4,709 |
-| RS key equation | 1,195 | 2,844 | 950 | 2,620 |
-| RS correction | 1,897 | 5,149 | 1,819 | 5,148 |
-| delivery | 1,946 | 4,815 | 1,950 | 4,788 |
-| statistics | 1,183 | 4,349 | 1,142 | 4,353 |
-| grant scheduler | 323 | 2,071 | 723 | 1,904 |
-| frame-time table | 1,116 | 4,330 | 1,296 | 4,497 |
-| grant responses | 1,566 | 4,818 | 1,587 | 4,796 |
-| burst builder | 1,164 | 4,098 | 1,344 | 4,550 |
-| payload buffer | 712 | 3,491 | 768 | 3,383 |
-| burst generator | 1,156 | 3,780 | 1,236 | 4,054 |
-| transmit output | 792 | 3,789 | 1,080 | 4,311 |
-| RS(248,232) encoder | 1,155 | 4,514 | 1,373 | 4,216 |
-| time of day | 714 | 3,869 | 701 | 3,866 |
-| profile registers | 2,158 | 5,291 | 2,177 | 5,348 |
-| registers, line side | 1,989 | 5,197 | 1,712 | 5,268 |
-| registers, APB side | 3,047 | 6,143 | 3,047 | 6,018 |
+| aligner | 1,635 | 3,565 | 1,733 | 3,493 |
+| frame synchronizer | 306 | 3,322 | 454 | 3,435 |
+| PSBd decoder | 678 | 4,019 | 831 | 4,052 |
+| descrambler | 2,027 | 5,220 | 2,028 | 5,302 |
+| RS decoder control | 1,824 | 5,043 | 1,821 | 4,911 |
+| RS syndromes | 1,863 | 4,650 | 1,847 | 4,839 |
+| RS key equation | 808 | 2,653 | 521 | 2,853 |
+| RS correction | 1,881 | 5,179 | 2,070 | 5,183 |
+| delivery | 2,022 | 4,866 | 1,944 | 4,787 |
+| statistics | 1,184 | 4,353 | 1,143 | 4,351 |
+| grant scheduler | 581 | 1,936 | 543 | 2,197 |
+| frame-time table | 1,116 | 4,331 | 1,295 | 4,507 |
+| grant responses | 1,582 | 4,666 | 1,572 | 4,806 |
+| burst builder | 1,294 | 4,105 | 1,336 | 4,542 |
+| payload buffer | 854 | 3,230 | 689 | 3,335 |
+| burst generator | 1,186 | 3,707 | 1,220 | 3,847 |
+| transmit output | 876 | 3,764 | 1,029 | 4,323 |
+| RS(248,232) encoder | 1,289 | 4,536 | 1,351 | 4,419 |
+| time of day | 700 | 3,873 | 660 | 3,759 |
+| profile registers | 2,120 | 5,255 | 2,062 | 5,179 |
+| registers, line side | 2,067 | 5,223 | 1,531 | 5,198 |
+| registers, APB side | 3,047 | 6,086 | 3,047 | 6,130 |
 
-At W = 32 the least slack with an ideal clock is in the grant scheduler
-(from its check stage into the burst hand-over) and the frame synchronizer
-(its candidates into the state register). The synthesis log reports that the
+At W = 32 the least slack with an ideal clock is in the frame synchronizer
+(its candidates into the state register, 306 ps in XG-PON) and the RS key
+equation and grant scheduler (521 ps and 543 ps in XGS-PON). The synthesis log reports that the
 same netlists built for speed rather than area would have about 1,450 ps
 more at W = 32.
 
@@ -226,19 +226,19 @@ parasitics, and `syn/pnr/table.py` prints the table from the records of
 
 | Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| XG-PON W = 32 | PASS | 98,068 | 17,144 | 6 | 55,712 | 28.8 % | 833.5 / 0.0 | 52.4 / 0.0 | 1,600.7 / 0.0 | 16.2 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
-| XGS-PON W = 32 | PASS | 95,711 | 17,025 | 6 | 54,697 | 28.9 % | 785.1 / 0.0 | 48.8 / 0.0 | 1,565.6 / 0.0 | 16.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
-| XG-PON W = 64 | PASS | 127,778 | 18,965 | 7 | 76,188 | 26.4 % | 3,104.2 / 0.0 | 54.5 / 0.0 | 3,687.8 / 0.0 | 17.0 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
-| XGS-PON W = 64 | PASS | 125,642 | 18,840 | 7 | 74,704 | 26.5 % | 3,193.1 / 0.0 | 45.7 / 0.0 | 3,673.4 / 0.0 | 13.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
+| XG-PON W = 32 | PASS | 98,190 | 17,141 | 6 | 55,636 | 28.9 % | 799.0 / 0.0 | 47.5 / 0.0 | 1,575.6 / 0.0 | 14.0 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
+| XGS-PON W = 32 | PASS | 95,856 | 17,022 | 6 | 54,697 | 28.9 % | 738.7 / 0.0 | 45.8 / 0.0 | 1,554.3 / 0.0 | 15.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
+| XG-PON W = 64 | PASS | 127,860 | 18,963 | 7 | 76,188 | 26.5 % | 3,075.3 / 0.0 | 48.6 / 0.0 | 3,675.1 / 0.0 | 16.8 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
+| XGS-PON W = 64 | PASS | 126,325 | 18,838 | 7 | 74,572 | 26.6 % | 3,207.0 / 0.0 | 56.1 / 0.0 | 3,675.9 / 0.0 | 12.3 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
 
 In every build each routed netlist is proved equal to its RTL, and `make
 pnr-gate` starts it from unknown state with every control output known
 after reset and passes the harness test `irq`. The flow pads hold to a
-margin of 20 ps on the global route, which leaves at least 13 ps of hold
+margin of 20 ps on the global route, which leaves at least 12 ps of hold
 slack at the fast corner after extraction, on top of the constraints' 20 ps
 hold uncertainty. Recovery and removal of every register on the
 synchronized line and APB resets are timed at both corners after placement
-(worst removal slack 21.3 ps at BC). The two stages of each reset
+(worst removal slack 21.1 ps at BC). The two stages of each reset
 synchronizer, which take the raw `rst_line_n` and `presetn`, stay untimed,
 because those resets are asserted asynchronously and released through the
 stages themselves. Each clock crossing (the held request bus of the register
