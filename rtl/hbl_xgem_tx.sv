@@ -1,0 +1,482 @@
+module hbl_xgem_tx #(
+    parameter  hbl_pkg::hbl_cfg_t Cfg          = hbl_pkg::HBL_CFG_XGSPON_W64,
+    parameter type                sdu_req_t    = hbl_xgtc_pkg::hbl_sdu_req_t,
+    parameter type                sdu_tuser_t  = hbl_xgtc_pkg::hbl_sdu_tuser_t,
+    localparam int unsigned       W            = Cfg.width,
+    localparam int unsigned       US_W         = 2 * W,
+    localparam int unsigned       US_LANES     = US_W / 32,
+    localparam int unsigned       BUNDLE_WORDS = US_LANES + 2,
+    localparam int unsigned       BUNDLE_BITS  = $clog2(BUNDLE_WORDS + 1)
+) (
+    input  logic                                                   clk,
+    // rst_n also disables the checks at the end of the module
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                   rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // allocations of issued grants, in grant order; the framer reads ploamu
+    input  logic                                                   alloc_valid,
+    output logic                                                   alloc_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hbl_xgtc_pkg::hbl_xgtc_alloc_t                          alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // SDU source
+    output logic                                                   sdu_req_valid,
+    input  logic                                                   sdu_req_ready,
+    output sdu_req_t                                               sdu_req,
+    input  logic                                                   s_sdu_tvalid,
+    output logic                                                   s_sdu_tready,
+    input  logic                          [                US_W-1:0] s_sdu_tdata,
+    input  logic                          [              US_W/8-1:0] s_sdu_tkeep,
+    input  logic                                                   s_sdu_tlast,
+    input  sdu_tuser_t                                             s_sdu_tuser,
+    // words of each allocation, first word in index 0
+    output logic                                                   out_valid,
+    input  logic                                                   out_ready,
+    output logic                          [BUNDLE_WORDS-1:0][31:0] out_words,
+    output logic                          [     BUNDLE_BITS-1:0] out_count,
+    output logic                                                   out_burst_end,
+    output logic                                                   budget_cut
+);
+
+  import hbl_xgtc_pkg::*;
+  import hbl_xgtc_us_framer_pkg::*;
+
+  localparam int unsigned AHEAD = 8;
+  localparam int unsigned AHEAD_BITS = $clog2(AHEAD);
+  localparam int unsigned AHEAD_COUNT_BITS = $clog2(AHEAD + 1);
+  localparam int unsigned FRAME_WORD_BITS = PLI_BITS - 1;
+  localparam int unsigned BEAT_BYTES = US_W / 8;
+
+  localparam logic [BUDGET_BITS-1:0] HEADER_BYTES = BUDGET_BITS'(XGEM_HDR_BYTES);
+  localparam logic [BUDGET_BITS-1:0] IDLE_LIMIT = BUDGET_BITS'(XGEM_HDR_BYTES + IDLE_PAYLOAD_MAX);
+  localparam logic [FRAME_WORD_BITS-1:0] IDLE_WORDS_MAX = FRAME_WORD_BITS'(IDLE_PAYLOAD_MAX / 4);
+  localparam logic [FRAME_WORD_BITS-1:0] LANE_COUNT = FRAME_WORD_BITS'(US_LANES);
+  localparam logic [FRAME_WORD_BITS-1:0] BUNDLE_COUNT = FRAME_WORD_BITS'(BUNDLE_WORDS);
+
+  typedef logic [BUDGET_BITS-1:0] budget_t;
+  typedef logic [FRAME_WORD_BITS-1:0] frame_words_t;
+  typedef logic [BUNDLE_WORDS-1:0][31:0] bundle_t;
+
+  typedef struct packed {
+    logic                       dbru;
+    logic [BUDGET_BITS-1:0]     budget;
+    logic [GRANT_SIZE_BITS-1:0] grant_size;
+    logic                       last;
+  } pending_t;
+
+  typedef struct packed {
+    logic [US_W-1:0]   data;
+    logic [US_W/8-1:0] keep;
+    logic              last;
+    sdu_tuser_t        user;
+  } beat_t;
+
+  typedef enum logic [1:0] {
+    S_OCC,
+    S_FRAG,
+    S_PAD,
+    S_FILL
+  } state_e;
+
+  function automatic frame_words_t padded_words(logic [PLI_BITS-1:0] length);
+    return frame_words_t'((PLI_BITS + 1)'(length) + (PLI_BITS + 1)'(3) >> 2);
+  endfunction
+
+  function automatic frame_words_t min_words(frame_words_t a, frame_words_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [63:0] xgem_header(logic [PLI_BITS-1:0] pli, logic [PORT_ID_BITS-1:0] port_id,
+                                              logic lf);
+    return hec_structure({pli, KEY_INDEX_BITS'(0), port_id, OPTIONS_BITS'(0), lf});
+  endfunction
+
+  // requests, sent as allocations arrive
+
+  pending_t                        pending_q      [AHEAD];
+  logic     [      AHEAD_BITS-1:0] pending_wr_q;
+  logic     [      AHEAD_BITS-1:0] pending_rd_q;
+  logic     [AHEAD_COUNT_BITS-1:0] pending_count_q;
+  pending_t                        pending_in;
+  pending_t                        pending_head;
+  logic                            pending_push;
+  logic                            pending_pop;
+  logic                            req_valid_q;
+  sdu_req_t                        req_q;
+  logic                            dbru_sent;
+
+  assign dbru_sent = alloc.dbru && (alloc.grant_size != '0);
+  assign pending_in = '{
+          dbru: dbru_sent,
+          budget: {alloc.grant_size - GRANT_SIZE_BITS'(dbru_sent), 2'b00},
+          grant_size: alloc.grant_size,
+          last: alloc.last
+      };
+
+  // one request every two cycles at most, so that no path runs from the source's ready to the queue's pop
+  assign alloc_ready = !req_valid_q && (pending_count_q != AHEAD_COUNT_BITS'(AHEAD));
+  assign pending_push = alloc_valid && alloc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (pending_push) begin
+      req_valid_q  <= 1'b1;
+      req_q.tcont  <= alloc.tcont;
+      req_q.budget <= pending_in.budget;
+    end else if (sdu_req_ready) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  assign sdu_req_valid = req_valid_q;
+  assign sdu_req = req_q;
+
+  always_ff @(posedge clk) begin
+    if (pending_push) begin
+      pending_q[pending_wr_q] <= pending_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_wr_q    <= '0;
+      pending_rd_q    <= '0;
+      pending_count_q <= '0;
+    end else begin
+      pending_wr_q    <= pending_wr_q + AHEAD_BITS'(pending_push);
+      pending_rd_q    <= pending_rd_q + AHEAD_BITS'(pending_pop);
+      pending_count_q <= pending_count_q + AHEAD_COUNT_BITS'(pending_push) - AHEAD_COUNT_BITS'(pending_pop);
+    end
+  end
+
+  assign pending_head = pending_q[pending_rd_q];
+
+  // answer beats, through a two-entry buffer
+
+  beat_t       beat_q    [2];
+  logic        beat_wr_q;
+  logic        beat_rd_q;
+  logic  [1:0] beat_count_q;
+  logic        beat_push;
+  logic        beat_pop;
+  logic        beat_valid;
+  beat_t       beat;
+
+  assign s_sdu_tready = (beat_count_q != 2'd2);
+  assign beat_push = s_sdu_tvalid && s_sdu_tready;
+  assign beat_valid = (beat_count_q != '0);
+  assign beat = beat_q[beat_rd_q];
+
+  always_ff @(posedge clk) begin
+    if (beat_push) begin
+      beat_q[beat_wr_q] <= '{data: s_sdu_tdata, keep: s_sdu_tkeep, last: s_sdu_tlast, user: s_sdu_tuser};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_wr_q    <= 1'b0;
+      beat_rd_q    <= 1'b0;
+      beat_count_q <= '0;
+    end else begin
+      beat_wr_q    <= beat_wr_q ^ beat_push;
+      beat_rd_q    <= beat_rd_q ^ beat_pop;
+      beat_count_q <= beat_count_q + 2'(beat_push) - 2'(beat_pop);
+    end
+  end
+
+  // payload words of the head beat, zero outside TKEEP
+
+  logic [US_LANES-1:0][31:0] beat_words;
+
+  always_comb begin
+    for (int lane = 0; lane < US_LANES; lane++) begin
+      for (int b = 0; b < 4; b++) begin
+        beat_words[lane][31-8*b-:8] = beat.keep[BEAT_BYTES-1-4*lane-b] ? beat.data[US_W-1-32*lane-8*b-:8] : 8'h00;
+      end
+    end
+  end
+
+  // fragments, cuts and fill
+
+  state_e                  state_q;
+  state_e                  state_d;
+  budget_t                 remaining_q;
+  budget_t                 remaining_d;
+  frame_words_t            words_left_q;
+  frame_words_t            words_left_d;
+  logic                    discard_q;
+  logic                    discard_d;
+  logic                    pad_return_q;
+  logic                    pad_return_d;
+  logic                    advance;
+  logic                    emit;
+  logic                    cut;
+  logic                    with_header;
+  logic         [    63:0] header;
+  frame_words_t            payload_count;
+  logic                    payload_zero;
+  logic                    close;
+  bundle_t                 words_d;
+  logic [BUNDLE_BITS-1:0]  count_d;
+
+  // new fragment
+
+  hbl_sdu_frag_t           frag;
+  frame_words_t            frag_words;
+  budget_t                 frag_bytes;
+  logic                    frag_fits;
+  budget_t                 cut_payload;
+
+  assign frag        = beat.user.frag;
+  assign frag_words  = padded_words(frag.length);
+  assign frag_bytes  = HEADER_BYTES + budget_t'({frag_words, 2'b00});
+  assign frag_fits   = (frag_bytes <= remaining_q);
+  assign cut_payload = remaining_q - HEADER_BYTES;
+
+  // idle frame
+
+  budget_t      idle_payload;
+  frame_words_t idle_words;
+  logic         idle_long;
+
+  assign idle_long    = (remaining_q >= IDLE_LIMIT);
+  assign idle_payload = remaining_q - HEADER_BYTES;
+  assign idle_words   = idle_long ? IDLE_WORDS_MAX : frame_words_t'(idle_payload >> 2);
+
+  assign advance = !out_valid || out_ready;
+
+  always_comb begin
+    state_d       = state_q;
+    remaining_d   = remaining_q;
+    words_left_d  = words_left_q;
+    discard_d     = discard_q;
+    pad_return_d  = pad_return_q;
+    emit          = 1'b0;
+    cut           = 1'b0;
+    with_header   = 1'b0;
+    header        = '0;
+    payload_count = '0;
+    payload_zero  = 1'b1;
+    beat_pop      = 1'b0;
+    pending_pop   = 1'b0;
+    close         = 1'b0;
+
+    unique case (state_q)
+      S_OCC: begin
+        if (advance && beat_valid && pending_count_q != '0) begin
+          beat_pop     = 1'b1;
+          emit         = pending_head.dbru;
+          remaining_d  = pending_head.budget;
+          words_left_d = '0;
+          discard_d    = 1'b0;
+          state_d      = beat.last ? S_FILL : S_FRAG;
+        end
+      end
+
+      S_FRAG: begin
+        if (advance && beat_valid && beat.user.frag_start && words_left_q != '0) begin
+          // the fragment before ended short: its missing words go out as zeros first
+          pad_return_d = 1'b1;
+          state_d      = S_PAD;
+        end else if (advance && beat_valid) begin
+          beat_pop     = 1'b1;
+          emit         = 1'b1;
+          payload_zero = 1'b0;
+          if (beat.user.frag_start && !discard_q) begin
+            if (frag_fits) begin
+              with_header   = 1'b1;
+              header        = xgem_header(frag.length, frag.port_id, frag.sdu_end);
+              payload_count = min_words(LANE_COUNT, frag_words);
+              words_left_d  = frag_words - payload_count;
+              remaining_d   = remaining_q - frag_bytes;
+            end else if (remaining_q >= HEADER_BYTES) begin
+              // the source broke the budget: send what fits, drop the rest
+              cut           = 1'b1;
+              discard_d     = 1'b1;
+              with_header   = 1'b1;
+              header        = xgem_header(PLI_BITS'(cut_payload), frag.port_id, 1'b0);
+              payload_count = min_words(LANE_COUNT, frame_words_t'(cut_payload >> 2));
+              words_left_d  = frame_words_t'(cut_payload >> 2) - payload_count;
+              remaining_d   = '0;
+            end else begin
+              cut       = 1'b1;
+              discard_d = 1'b1;
+            end
+          end else if (!beat.user.frag_start) begin
+            payload_count = min_words(LANE_COUNT, words_left_q);
+            words_left_d  = words_left_q - payload_count;
+          end
+          if (beat.last) begin
+            state_d = (words_left_d != '0) ? S_PAD : S_FILL;
+          end
+        end
+      end
+
+      // zeros for a fragment cut short by its source, and idle frame bodies
+      S_PAD: begin
+        if (advance) begin
+          emit          = 1'b1;
+          payload_count = min_words(BUNDLE_COUNT, words_left_q);
+          words_left_d  = words_left_q - payload_count;
+          if (words_left_d == '0) begin
+            state_d      = pad_return_q ? S_FRAG : S_FILL;
+            pad_return_d = 1'b0;
+          end
+        end
+      end
+
+      S_FILL: begin
+        if (advance) begin
+          emit = 1'b1;
+          if (remaining_q >= HEADER_BYTES) begin
+            with_header   = 1'b1;
+            header        = xgem_header(idle_long ? PLI_BITS'(IDLE_PLI_MAX) : PLI_BITS'(idle_payload),
+                                        PORT_ID_IDLE, 1'b1);
+            payload_count = min_words(LANE_COUNT, idle_words);
+            words_left_d  = idle_words - payload_count;
+            remaining_d   = remaining_q - HEADER_BYTES - budget_t'({idle_words, 2'b00});
+            if (words_left_d != '0) begin
+              state_d = S_PAD;
+            end
+          end else begin
+            // a remainder under 8 bytes holds no header
+            payload_count = frame_words_t'(remaining_q >> 2);
+            remaining_d   = '0;
+            close         = 1'b1;
+            pending_pop   = 1'b1;
+            state_d       = S_OCC;
+          end
+        end
+      end
+
+      default: state_d = S_OCC;
+    endcase
+  end
+
+  // bundle of this cycle
+
+  always_comb begin
+    words_d = '0;
+    if (with_header) begin
+      words_d[0] = header[63:32];
+      words_d[1] = header[31:0];
+    end
+    for (int lane = 0; lane < US_LANES; lane++) begin
+      if (frame_words_t'(lane) < payload_count && !payload_zero) begin
+        words_d[lane+(with_header ? 2 : 0)] = beat_words[lane];
+      end
+    end
+    if (state_q == S_OCC) begin
+      words_d[0] = {beat.user.occ.occupancy, dbru_crc(beat.user.occ.occupancy)};
+    end
+  end
+
+  assign count_d = BUNDLE_BITS'(state_q == S_OCC ? 1 : 0) + BUNDLE_BITS'(with_header ? 2 : 0) +
+      BUNDLE_BITS'(payload_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= S_OCC;
+      remaining_q  <= '0;
+      words_left_q <= '0;
+      discard_q    <= 1'b0;
+      pad_return_q <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      remaining_q  <= remaining_d;
+      words_left_q <= words_left_d;
+      discard_q    <= discard_d;
+      pad_return_q <= pad_return_d;
+    end
+  end
+
+  // output register
+
+  logic                   out_valid_q;
+  bundle_t                out_words_q;
+  logic [BUNDLE_BITS-1:0] out_count_q;
+  logic                   out_burst_end_q;
+  logic                   budget_cut_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q     <= 1'b0;
+      out_count_q     <= '0;
+      out_burst_end_q <= 1'b0;
+      budget_cut_q    <= 1'b0;
+    end else begin
+      if (advance) begin
+        out_valid_q     <= (emit && count_d != '0) || (close && pending_head.last);
+        out_count_q     <= emit ? count_d : '0;
+        out_burst_end_q <= close && pending_head.last;
+      end
+      budget_cut_q <= cut;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_words_q <= words_d;
+    end
+  end
+
+  assign out_valid     = out_valid_q;
+  assign out_words     = out_words_q;
+  assign out_count     = out_count_q;
+  assign out_burst_end = out_burst_end_q;
+  assign budget_cut    = budget_cut_q;
+
+`ifndef SYNTHESIS
+  // words of the allocation at the head, for the length check
+  logic [GRANT_SIZE_BITS:0] alloc_words_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_words_q <= '0;
+    end else if (advance) begin
+      alloc_words_q <= close ? '0 : alloc_words_q + (GRANT_SIZE_BITS + 1)'(emit ? count_d : '0);
+    end
+  end
+
+  ap_alloc_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance && close |-> alloc_words_q + (GRANT_SIZE_BITS + 1)'(count_d) ==
+      (GRANT_SIZE_BITS + 1)'(pending_head.grant_size))
+  else $error("an allocation's words differ from its GrantSize");
+
+  ap_remaining_words :
+  assert property (@(posedge clk) disable iff (!rst_n) remaining_q[1:0] == 2'b00)
+  else $error("the byte budget left is not a whole number of words");
+
+  ap_answer_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_OCC && beat_pop |-> beat.user.occupancy && pending_count_q != '0)
+  else $error("an answer does not start with its occupancy beat");
+
+  ap_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> pending_count_q != '0)
+  else $error("an answer beat with no request outstanding");
+
+  ap_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sdu_req_valid && !sdu_req_ready |=> sdu_req_valid && $stable(sdu_req))
+  else $error("SDU request changed while waiting");
+
+  ap_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(out_words) && $stable(out_count))
+  else $error("word bundle changed while waiting");
+
+  ap_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count_q <= 2'd2)
+  else $error("answer buffer overrun");
+
+  ap_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count_q <= AHEAD_COUNT_BITS'(AHEAD))
+  else $error("more requests outstanding than the window");
+`endif
+
+endmodule
