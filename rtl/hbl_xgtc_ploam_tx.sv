@@ -1,7 +1,7 @@
 module hbl_xgtc_ploam_tx #(
     parameter  hbl_pkg::hbl_cfg_t Cfg          = hbl_pkg::HBL_CFG_XGSPON_W64,
     localparam int unsigned       MESSAGE_BITS = hbl_xgtc_us_framer_pkg::MESSAGE_BITS,
-    localparam int unsigned       COUNT_BITS   = hbl_xgtc_us_framer_pkg::PLOAM_COUNT_BITS
+    localparam int unsigned       COUNT_BITS   = hbl_xgtc_us_framer_pkg::PLOAM_TX_COUNT_BITS
 ) (
     input  logic                    clk,
     // rst_n also disables the checks at the end of the module
@@ -78,6 +78,8 @@ module hbl_xgtc_ploam_tx #(
       from_fifo_q <= 1'b0;
     end else if (open) begin
       from_fifo_q <= (count_q != '0);
+    end else if (pop) begin
+      from_fifo_q <= 1'b0;
     end
   end
 

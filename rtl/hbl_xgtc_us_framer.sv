@@ -7,7 +7,7 @@ module hbl_xgtc_us_framer #(
     localparam int unsigned       US_W         = 2 * W,
     localparam int unsigned       US_LANES     = US_W / 32,
     localparam int unsigned       MESSAGE_BITS = hbl_xgtc_us_framer_pkg::MESSAGE_BITS,
-    localparam int unsigned       COUNT_BITS   = hbl_xgtc_us_framer_pkg::PLOAM_COUNT_BITS
+    localparam int unsigned       COUNT_BITS   = hbl_xgtc_us_framer_pkg::PLOAM_TX_COUNT_BITS
 ) (
     input  logic                                                   clk,
     // rst_n also disables the checks at the end of the module
@@ -49,7 +49,7 @@ module hbl_xgtc_us_framer #(
     input  logic                                                   ploam_wr_push,
     input  logic                          [        MESSAGE_BITS-1:0] ploam_default,
     output logic                          [          COUNT_BITS-1:0] ploam_count,
-    output hbl_xgtc_us_framer_pkg::hbl_us_event_t                  events
+    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                  events
 );
 
   import hbl_pkg::*;
@@ -66,7 +66,7 @@ module hbl_xgtc_us_framer #(
   localparam int unsigned BURST_DEPTH = 16;
   localparam int unsigned BURST_BITS = $clog2(BURST_DEPTH);
   localparam int unsigned BURST_COUNT_BITS = $clog2(BURST_DEPTH + 1);
-  localparam int unsigned PLOAM_STEPS = MESSAGE_WORDS / BUNDLE_WORDS;
+  localparam int unsigned PLOAM_STEPS = PLOAM_TX_WORDS / BUNDLE_WORDS;
   localparam int unsigned STEP_BITS = $clog2(PLOAM_STEPS);
   localparam int unsigned IND_PLOAM_QUEUE = 8;
   localparam int unsigned IND_DYING_GASP = 0;
@@ -306,7 +306,7 @@ module hbl_xgtc_us_framer #(
       B_PLOAM: begin
         pack_valid = 1'b1;
         for (int j = 0; j < BUNDLE_WORDS; j++) begin
-          pack_words[j] = ploam_head[MESSAGE_BITS-1-WORD_BITS*(BUNDLE_WORDS*int'(step_q)+j)-:WORD_BITS];
+          pack_words[j] = ploam_head[MESSAGE_BITS-1-US_WORD_BITS*(BUNDLE_WORDS*int'(step_q)+j)-:US_WORD_BITS];
         end
         pack_count = BUNDLE_BITS'(BUNDLE_WORDS);
       end

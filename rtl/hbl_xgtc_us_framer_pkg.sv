@@ -2,11 +2,10 @@ package hbl_xgtc_us_framer_pkg;
 
   /* verilator lint_off UNUSEDPARAM */
 
-  localparam int unsigned WORD_BITS = 32;
-  localparam int unsigned WORD_BYTES = WORD_BITS / 8;
+  localparam int unsigned US_WORD_BYTES = hbl_pkg::US_WORD_BITS / 8;
   localparam int unsigned MESSAGE_BITS = hbl_xgtc_pkg::PLOAM_BYTES * 8;
-  localparam int unsigned MESSAGE_WORDS = hbl_xgtc_pkg::PLOAM_BYTES / WORD_BYTES;
-  localparam int unsigned PLOAM_COUNT_BITS = 4;
+  localparam int unsigned PLOAM_TX_WORDS = hbl_xgtc_pkg::PLOAM_BYTES / US_WORD_BYTES;
+  localparam int unsigned PLOAM_TX_COUNT_BITS = 4;
   localparam int unsigned CHECK_BITS = 12;
   localparam int unsigned LONG_FIELD_BITS = 51;
   localparam int unsigned SHORT_FIELD_BITS = 19;
@@ -72,6 +71,6 @@ package hbl_xgtc_us_framer_pkg;
     logic budget_cut;
     logic ploam_sent;
     logic ploam_default_sent;
-  } hbl_us_event_t;
+  } hbl_xgtc_us_event_t;
 
 endpackage

@@ -34,7 +34,7 @@ module lint_xgtc_us #(
     input  logic                                                          ploam_wr_push,
     input  logic                          [             MESSAGE_BITS-1:0] ploam_default,
     output logic                          [                          3:0] ploam_count,
-    output hbl_xgtc_us_framer_pkg::hbl_us_event_t                         events
+    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                         events
 );
 
   hbl_xgtc_us_framer #(

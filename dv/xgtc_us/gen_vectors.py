@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+"""Write upstream framer test vectors: python3 gen_vectors.py OUT_DIR SEED.
+
+One file, vectors_dD.hex, for each PLOAM transmit depth D (1, 4 and 8), a
+flat list of 32-bit words:
+
+  0      group count
+  group  0x5A000000 | group index
+         ONU-ID valid, ONU-ID, IND register (9 bits), dying gasp input
+         default message (12 words)
+         P, then P messages of 12 words pushed before the group's grants
+         G, then for each grant:
+           verdict status, outcome status, length mismatch
+           A, then per allocation: T-CONT, DBRu, PLOAMu, GrantSize, last
+           issued only: per allocation the request (T-CONT, budget), the
+             occupancy, F, and per fragment: Port-ID, length, SDU end,
+             then the bytes in ceil(length / 4) words, first byte high
+           issued only: packet words N, then the N words
+         expected events: lists dropped, PLOAMs sent from the FIFO,
+         default PLOAMs sent, budget cuts
+
+The expected packets come from the field rules of the specification, with
+the HEC from galois' BCH(63,51) and the DBRu CRC-8 from a galois
+polynomial remainder, not from the RTL's functions.
+"""
+
+import os
+import random
+import sys
+
+import galois
+import numpy as np
+
+GROUPS = 40
+# the smallest allocation queue, at the range-minimum build, holds 8 entries
+MAX_LIST = 8
+GROUP_MAGIC = 0x5A000000
+ISSUED, SENT, UNDERRUN, ABANDONED = 0, 1, 2, 3
+REJECTIONS = [4, 5, 6, 7, 8]  # late, overlap, bad frame, bad profile, flushed
+IDLE_PORT = 0xFFFF
+IDLE_PLI_MAX = 16383
+BROADCAST = 0x3FF
+MAX_WORDS = 1 << 22
+
+BCH = galois.BCH(63, 51)
+assert BCH.generator_poly == galois.Poly.Degrees([12, 10, 8, 5, 4, 3, 0])
+CRC_POLY = galois.Poly.Degrees([8, 2, 1, 0])
+
+
+def bits(value, count):
+    return [(value >> (count - 1 - i)) & 1 for i in range(count)]
+
+
+def from_bits(sequence):
+    value = 0
+    for bit in sequence:
+        value = (value << 1) | int(bit)
+    return value
+
+
+def basis_codewords():
+    """galois' codeword of each single-bit field; the code is linear, so any
+    field's codeword is the XOR of those of its bits."""
+    identity = galois.GF2(np.eye(51, dtype=np.uint8))
+    return [from_bits(row) for row in BCH.encode(identity).view(np.ndarray)]
+
+
+BASIS = basis_codewords()
+
+
+def hec(field, field_bits):
+    """Structure of field_bits bits of field, check bits and parity."""
+    codeword = 0
+    for i in range(field_bits):
+        if (field >> i) & 1:
+            codeword ^= BASIS[50 - i]
+    structure_bits = field_bits + 12
+    codeword &= (1 << structure_bits) - 1
+    return (codeword << 1) | (bin(codeword).count("1") & 1)
+
+
+def crc_basis():
+    """galois' remainder of x^(8 + i) for each BufOcc bit i."""
+    basis = []
+    for i in range(24):
+        remainder = galois.Poly.Degrees([8 + i]) % CRC_POLY
+        basis.append(from_bits(int(c) for c in remainder.coefficients(8, order="desc")))
+    return basis
+
+
+CRC_BASIS = crc_basis()
+
+
+def crc8(occupancy):
+    crc = 0
+    for i in range(24):
+        if (occupancy >> i) & 1:
+            crc ^= CRC_BASIS[i]
+    return crc
+
+
+def padded(length):
+    return (length + 3) // 4 * 4
+
+
+def byte_words(data):
+    data = bytes(data) + bytes(padded(len(data)) - len(data))
+    return [int.from_bytes(data[i:i + 4], "big") for i in range(0, len(data), 4)]
+
+
+def xgem_header(pli, port, lf):
+    structure = hec((pli << 37) | (port << 19) | lf, 51)
+    return [structure >> 32, structure & 0xFFFFFFFF]
+
+
+def random_fragments(rng, budget):
+    """The source's answer: fragments, most within the budget."""
+    mode = rng.choice(["typical", "tiny", "tiny", "exact", "leave4", "leave8", "over", "empty", "zero"])
+    fragments = []
+    left = budget
+
+    def add(length, end=True):
+        nonlocal left
+        fragments.append((rng.choice([0x0001, 0x1234, 0xFFFE, rng.randrange(1 << 16)]), length,
+                          end, bytes(rng.randrange(256) for _ in range(length))))
+        left -= 8 + padded(length)
+
+    if mode == "empty":
+        return fragments
+    if mode == "tiny":
+        while left >= 12 and rng.random() > 0.02:
+            add(rng.randint(1, 8) if left >= 16 else rng.randint(1, 4), rng.random() < 0.8)
+        return fragments
+    if mode == "typical" or mode == "zero":
+        while left >= 12 and rng.random() > 0.2:
+            length = rng.randint(0 if mode == "zero" else 1, min(left - 8, 1500))
+            add(length, rng.random() < 0.7)
+        return fragments
+    # edges: the last fragment fills the budget exactly, leaves 4 or 8 bytes,
+    # or is larger than the allocation
+    while (left >= 200 and rng.random() > 0.5) or left - 8 > 16380:
+        add(rng.randint(1, 150) if left - 8 <= 16380 else rng.randint(8000, 16383))
+    if left < 8:
+        return fragments
+    room = left - 8
+    if mode == "exact":
+        add(max(room - rng.randint(0, 3), 0) if room else 0)
+    elif mode == "leave4" and room >= 4:
+        add(room - 4 - rng.randint(0, 3) if room >= 8 else 0)
+    elif mode == "leave8" and room >= 8:
+        add(room - 8 - rng.randint(0, 3) if room >= 12 else 0)
+    elif mode == "over":
+        add(min(room + rng.randint(1, 300), 16383), False)
+        if rng.random() < 0.5:
+            add(rng.randint(1, 40))
+    return fragments
+
+
+def encapsulate(allocation, occupancy, fragments):
+    """Words of one allocation and the number of budget cuts."""
+    tcont, dbru, ploamu, grant_size, last = allocation
+    dbru_sent = dbru and grant_size > 0
+    budget = (grant_size - int(dbru_sent)) * 4
+    words = [(occupancy << 8) | crc8(occupancy)] if dbru_sent else []
+    left = budget
+    cuts = 0
+    for port, length, end, data in fragments:
+        if 8 + padded(length) <= left:
+            words += xgem_header(length, port, int(end)) + byte_words(data)
+            left -= 8 + padded(length)
+        elif left >= 8:
+            words += xgem_header(left - 8, port, 0) + byte_words(data[:left - 8])
+            left = 0
+            cuts += 1
+            break
+        else:
+            cuts += 1
+            break
+    while left >= 8:
+        pli = IDLE_PLI_MAX if left - 8 >= 16384 else left - 8
+        words += xgem_header(pli, IDLE_PORT, 1) + [0] * (padded(pli) // 4)
+        left -= 8 + padded(pli)
+    words += [0] * (left // 4)
+    assert len(words) == grant_size
+    return budget, words, cuts
+
+
+def grant_size_of(rng):
+    roll = rng.random()
+    if roll < 0.05:
+        return 0
+    if roll < 0.1:
+        return 1
+    if roll < 0.8:
+        return rng.randint(2, 80)
+    if roll < 0.97:
+        return rng.randint(80, 700)
+    return rng.randint(4100, 9000)
+
+
+def generate(rng, depth):
+    out = [GROUPS]
+    fifo = []
+    for group in range(GROUPS):
+        out.append(GROUP_MAGIC | group)
+        onu_id_valid = rng.random() < 0.8
+        onu_id = rng.randrange(BROADCAST)
+        ind = rng.randrange(1 << 9)
+        dying_gasp = int(rng.random() < 0.2)
+        out += [int(onu_id_valid), onu_id, ind, dying_gasp]
+        default = [rng.randrange(1 << 32) for _ in range(12)]
+        out += default
+        pushes = rng.randint(0, depth - len(fifo))
+        if rng.random() < 0.3:
+            pushes = 0
+        out.append(pushes)
+        for _ in range(pushes):
+            message = [rng.randrange(1 << 32) for _ in range(12)]
+            fifo.append(message)
+            out += message
+        grants = rng.randint(1, 6)
+        out.append(grants)
+        events = [0, 0, 0, 0]
+        for _ in range(grants):
+            issued = rng.random() < 0.7
+            verdict = ISSUED if issued else rng.choice(REJECTIONS)
+            outcome = rng.choice([SENT] * 6 + [UNDERRUN, ABANDONED])
+            mismatch = int(outcome == UNDERRUN and rng.random() < 0.5)
+            out += [verdict, outcome, mismatch]
+            count = rng.choice([1, 1, 2, 3, 4, rng.randint(5, MAX_LIST)])
+            allocations = []
+            for index in range(count):
+                allocations.append((rng.randrange(32), int(rng.random() < 0.5), int(rng.random() < 0.4),
+                                    grant_size_of(rng), int(index == count - 1)))
+            out.append(count)
+            for allocation in allocations:
+                out += list(allocation)
+            if not issued:
+                events[0] += 1
+                continue
+            ploamu = allocations[0][2]
+            waiting = len(fifo) > (1 if ploamu else 0)
+            ind_sent = (int(waiting) << 8) | (ind & 0xFE) | ((ind & 1) | dying_gasp)
+            onu_sent = onu_id if onu_id_valid else BROADCAST
+            packet = [hec((onu_sent << 9) | ind_sent, 19)]
+            if ploamu:
+                if fifo:
+                    packet += fifo.pop(0)
+                    events[1] += 1
+                else:
+                    packet += default
+                    events[2] += 1
+            for allocation in allocations:
+                occupancy = rng.randrange(1 << 24)
+                budget = (allocation[3] - int(allocation[1] and allocation[3] > 0)) * 4
+                fragments = random_fragments(rng, budget)
+                budget, words, cuts = encapsulate(allocation, occupancy, fragments)
+                events[3] += cuts
+                packet += words
+                out += [allocation[0], budget, occupancy, len(fragments)]
+                for port, length, end, data in fragments:
+                    out += [port, length, int(end)] + byte_words(data)
+            bip = 0
+            for word in packet:
+                bip ^= word
+            packet.append(bip)
+            out.append(len(packet))
+            out += packet
+        out += events
+    assert len(out) < MAX_WORDS
+    return out
+
+
+def main():
+    out_dir, seed = sys.argv[1], int(sys.argv[2])
+    os.makedirs(out_dir, exist_ok=True)
+    for depth in (1, 4, 8):
+        words = generate(random.Random(seed * 131 + depth), depth)
+        with open(os.path.join(out_dir, f"vectors_d{depth}.hex"), "w") as file:
+            file.write("\n".join(f"{word:08x}" for word in words) + "\n")
+        with open(os.path.join(out_dir, f"count_d{depth}.hex"), "w") as file:
+            file.write(f"{len(words):08x}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,561 @@
+module tb_xgtc_us #(
+    parameter int unsigned WIDTH = 64,
+    // 1 takes the parameter-range build of the width
+    parameter bit RANGE = 1'b0
+);
+
+  import hbl_pkg::*;
+  import hbl_xgtc_pkg::*;
+  import hbl_xgtc_us_framer_pkg::*;
+
+  localparam hbl_cfg_t CFG = RANGE ? ((WIDTH == 32) ? HBL_CFG_RANGE_MIN : HBL_CFG_RANGE_MAX) :
+      ((WIDTH == 32) ? HBL_CFG_XGSPON_W32 : HBL_CFG_XGSPON_W64);
+  localparam int US_W = 2 * WIDTH;
+  localparam int US_LANES = US_W / 32;
+  localparam int BEAT_BYTES = US_W / 8;
+  localparam int QUEUE_DEPTH = CFG.max_allocs * (CFG.max_eqd_frames + 2);
+  localparam int MAX_WORDS = 1 << 22;
+  localparam int MESSAGE_WORDS_TB = 12;
+  localparam int GROUP_CYCLES = 400_000;
+  localparam int SETTLE_CYCLES = 24;
+  localparam int MAX_LATENCY = 40;
+  localparam logic [31:0] GROUP_MAGIC = 32'h5A00_0000;
+
+  // clock, reset, dut
+
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  logic [ONU_ID_BITS-1:0] onu_id;
+  logic onu_id_valid;
+  logic [IND_BITS-1:0] ind;
+  logic dying_gasp;
+  hbl_xgtc_alloc_t alloc_head;
+  logic alloc_head_valid;
+  logic alloc_pop;
+  logic grant_rsp_valid;
+  hbl_grant_rsp_t grant_rsp;
+  logic m_tvalid;
+  logic m_tready;
+  logic [US_W-1:0] m_tdata;
+  logic [US_LANES-1:0] m_tkeep;
+  logic m_tlast;
+  logic sdu_req_valid;
+  logic sdu_req_ready;
+  hbl_sdu_req_t sdu_req;
+  logic s_sdu_tvalid;
+  logic s_sdu_tready;
+  logic [US_W-1:0] s_sdu_tdata;
+  logic [US_W/8-1:0] s_sdu_tkeep;
+  logic s_sdu_tlast;
+  hbl_sdu_tuser_t s_sdu_tuser;
+  logic [MESSAGE_BITS-1:0] ploam_wr_message;
+  logic ploam_wr_push;
+  logic [MESSAGE_BITS-1:0] ploam_default;
+  logic [3:0] ploam_count;
+  hbl_xgtc_us_event_t events;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hbl_xgtc_us_framer #(
+      .Cfg(CFG)
+  ) u_framer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .onu_id          (onu_id),
+      .onu_id_valid    (onu_id_valid),
+      .ind             (ind),
+      .dying_gasp      (dying_gasp),
+      .alloc_head      (alloc_head),
+      .alloc_head_valid(alloc_head_valid),
+      .alloc_pop       (alloc_pop),
+      .grant_rsp_valid (grant_rsp_valid),
+      .grant_rsp       (grant_rsp),
+      .m_tvalid        (m_tvalid),
+      .m_tready        (m_tready),
+      .m_tdata         (m_tdata),
+      .m_tkeep         (m_tkeep),
+      .m_tlast         (m_tlast),
+      .sdu_req_valid   (sdu_req_valid),
+      .sdu_req_ready   (sdu_req_ready),
+      .sdu_req         (sdu_req),
+      .s_sdu_tvalid    (s_sdu_tvalid),
+      .s_sdu_tready    (s_sdu_tready),
+      .s_sdu_tdata     (s_sdu_tdata),
+      .s_sdu_tkeep     (s_sdu_tkeep),
+      .s_sdu_tlast     (s_sdu_tlast),
+      .s_sdu_tuser     (s_sdu_tuser),
+      .ploam_wr_message(ploam_wr_message),
+      .ploam_wr_push   (ploam_wr_push),
+      .ploam_default   (ploam_default),
+      .ploam_count     (ploam_count),
+      .events          (events)
+  );
+
+  // vectors
+
+  logic [31:0] vector_mem[MAX_WORDS];
+  logic [31:0] count_mem[1];
+  int word_count;
+  int p;
+  int errors;
+  int cycle;
+
+  function automatic logic [31:0] take_word();
+    if (p >= word_count) begin
+      $fatal(1, "vectors end early at word %0d", p);
+    end
+    p++;
+    return vector_mem[p-1];
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // stimulus and expected values of the group in progress
+
+  typedef struct packed {
+    logic [US_W-1:0]   data;
+    logic [US_W/8-1:0] keep;
+    logic              last;
+    hbl_sdu_tuser_t    user;
+  } beat_t;
+
+  hbl_xgtc_alloc_t list_allocs[$];      // every list of the group, in grant order
+  hbl_xgtc_alloc_t queue[$];            // the allocation queue the framer reads
+  int list_sizes[$];
+  logic [3:0] verdict_status[$];
+  logic [3:0] outcome_status[$];
+  logic outcome_mismatch[$];
+  logic [3:0] outcome_due[$];
+  logic outcome_due_mismatch[$];
+  hbl_sdu_req_t expected_requests[$];
+  beat_t answer_beats[$];
+  int answer_start[$];
+  logic [31:0] expected_words[$];
+  int expected_lengths[$];
+  int lists_pushed;
+  int verdicts_sent;
+  int packets_received;
+  int outcomes_sent;
+  int expected_events[4];
+  int seen_dropped;
+  int seen_ploam;
+  int seen_default;
+  int seen_cut;
+  int seen_sent;
+  int seen_underrun;
+  int seen_abandoned;
+  int seen_mismatch;
+  int seen_built;
+  int wanted_sent;
+  int wanted_underrun;
+  int wanted_abandoned;
+  int wanted_mismatch;
+  int ready_mode;
+  int source_gap;
+  int verdict_gap;
+  int latency_max;
+  logic [31:0] received[$];
+  logic answer_active;
+
+  task automatic read_group(int group);
+    int pushes;
+    int grants;
+    logic [31:0] word;
+    word = take_word();
+    if (word != (GROUP_MAGIC | group)) begin
+      $fatal(1, "group %0d record starts with %h at word %0d", group, word, p - 1);
+    end
+    onu_id_valid = take_word() != 0;
+    onu_id = ONU_ID_BITS'(take_word());
+    ind = IND_BITS'(take_word());
+    dying_gasp = take_word() != 0;
+    for (int k = 0; k < MESSAGE_WORDS_TB; k++) begin
+      ploam_default[MESSAGE_BITS-1-32*k-:32] = take_word();
+    end
+
+    // messages pushed through the register file's port
+    pushes = int'(take_word());
+    for (int m = 0; m < pushes; m++) begin
+      for (int k = 0; k < MESSAGE_WORDS_TB; k++) begin
+        ploam_wr_message[MESSAGE_BITS-1-32*k-:32] = take_word();
+      end
+      @(negedge clk);
+      ploam_wr_push = 1'b1;
+      @(negedge clk);
+      ploam_wr_push = 1'b0;
+    end
+
+    grants = int'(take_word());
+    for (int g = 0; g < grants; g++) begin
+      logic [3:0] verdict;
+      int count;
+      hbl_xgtc_alloc_t allocs[$];
+      verdict = 4'(take_word());
+      verdict_status.push_back(verdict);
+      outcome_status.push_back(4'(take_word()));
+      outcome_mismatch.push_back(take_word() != 0);
+      count = int'(take_word());
+      list_sizes.push_back(count);
+      allocs = {};
+      for (int a = 0; a < count; a++) begin
+        hbl_xgtc_alloc_t alloc;
+        alloc.tcont = TCONT_BITS'(take_word());
+        alloc.dbru = take_word() != 0;
+        alloc.ploamu = take_word() != 0;
+        alloc.grant_size = GRANT_SIZE_BITS'(take_word());
+        alloc.last = take_word() != 0;
+        allocs.push_back(alloc);
+        list_allocs.push_back(alloc);
+      end
+      if (verdict == 4'(HBL_GRANT_ISSUED)) begin
+        for (int a = 0; a < count; a++) begin
+          hbl_sdu_req_t request;
+          int fragments;
+          beat_t beat;
+          request.tcont = TCONT_BITS'(take_word());
+          request.budget = BUDGET_BITS'(take_word());
+          expected_requests.push_back(request);
+          beat = '0;
+          beat.data = {US_W / 32{$urandom()}};
+          beat.user.occupancy = 1'b1;
+          beat.user.occ.occupancy = BUFOCC_BITS'(take_word());
+          fragments = int'(take_word());
+          beat.last = (fragments == 0);
+          answer_beats.push_back(beat);
+          for (int f = 0; f < fragments; f++) begin
+            hbl_sdu_frag_t frag;
+            int length;
+            int beats;
+            logic [7:0] bytes[$];
+            frag.port_id = PORT_ID_BITS'(take_word());
+            length = int'(take_word());
+            frag.length = PLI_BITS'(length);
+            frag.sdu_end = take_word() != 0;
+            bytes = {};
+            for (int k = 0; k < (length + 3) / 4; k++) begin
+              word = take_word();
+              for (int b = 0; b < 4; b++) begin
+                bytes.push_back(word[31-8*b-:8]);
+              end
+            end
+            beats = (length == 0) ? 1 : (length + BEAT_BYTES - 1) / BEAT_BYTES;
+            for (int n = 0; n < beats; n++) begin
+              beat = '0;
+              for (int b = 0; b < BEAT_BYTES; b++) begin
+                int index = n * BEAT_BYTES + b;
+                if (index < length) begin
+                  beat.data[US_W-1-8*b-:8] = bytes[index];
+                  beat.keep[BEAT_BYTES-1-b] = 1'b1;
+                end else begin
+                  // bytes outside TKEEP must not reach the line
+                  beat.data[US_W-1-8*b-:8] = 8'($urandom());
+                end
+              end
+              beat.user.frag_start = (n == 0);
+              beat.user.frag = frag;
+              beat.last = (f == fragments - 1) && (n == beats - 1);
+              answer_beats.push_back(beat);
+            end
+          end
+        end
+        begin
+          int length;
+          length = int'(take_word());
+          expected_lengths.push_back(length);
+          for (int k = 0; k < length; k++) begin
+            expected_words.push_back(take_word());
+          end
+        end
+        outcome_due.push_back(outcome_status[g]);
+        outcome_due_mismatch.push_back(outcome_mismatch[g]);
+        case (outcome_status[g])
+          4'(HBL_GRANT_SENT): wanted_sent++;
+          4'(HBL_GRANT_UNDERRUN): wanted_underrun++;
+          default: wanted_abandoned++;
+        endcase
+        wanted_mismatch += int'(outcome_mismatch[g]);
+      end
+    end
+    for (int e = 0; e < 4; e++) begin
+      expected_events[e] = int'(take_word());
+    end
+  endtask
+
+  // the allocation queue: whole lists enter while they fit, as the
+  // bandwidth map's queue holds them
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (alloc_pop) begin
+        if (queue.size() == 0) begin
+          fail("allocation popped from an empty queue");
+        end else begin
+          void'(queue.pop_front());
+        end
+      end
+      if (list_sizes.size() > 0 && queue.size() + list_sizes[0] <= QUEUE_DEPTH &&
+          $urandom_range(0, 3) != 0) begin
+        for (int a = 0; a < list_sizes[0]; a++) begin
+          queue.push_back(list_allocs.pop_front());
+        end
+        void'(list_sizes.pop_front());
+        lists_pushed++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    alloc_head_valid <= (queue.size() > 0);
+    alloc_head <= (queue.size() > 0) ? queue[0] : hbl_xgtc_alloc_t'($urandom());
+  end
+
+  // verdicts in grant order, each once its list is queued; outcomes after
+  // the packet has been received
+
+  always @(negedge clk) begin
+    grant_rsp_valid <= 1'b0;
+    grant_rsp <= '0;
+    if (rst_n) begin
+      if (outcome_due.size() > 0 && packets_received > outcomes_sent && $urandom_range(0, 2) == 0) begin
+        grant_rsp_valid <= 1'b1;
+        grant_rsp.tag <= 8'(outcomes_sent);
+        grant_rsp.status <= hbl_grant_status_e'(outcome_due.pop_front());
+        grant_rsp.length_mismatch <= outcome_due_mismatch.pop_front();
+        outcomes_sent++;
+      end else if (verdict_status.size() > 0 && lists_pushed > verdicts_sent &&
+                   $urandom_range(0, verdict_gap) == 0) begin
+        grant_rsp_valid <= 1'b1;
+        grant_rsp.tag <= 8'(verdicts_sent);
+        grant_rsp.status <= hbl_grant_status_e'(verdict_status.pop_front());
+        verdicts_sent++;
+      end
+    end
+  end
+
+  // SDU source: requests checked in order, each answered after a random latency
+
+  always @(negedge clk) begin
+    sdu_req_ready <= $urandom_range(0, 3) != 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sdu_req_valid && sdu_req_ready) begin
+      if (expected_requests.size() == 0) begin
+        fail($sformatf("unexpected SDU request T-CONT %0d budget %0d", sdu_req.tcont, sdu_req.budget));
+      end else begin
+        hbl_sdu_req_t wanted;
+        wanted = expected_requests.pop_front();
+        if (sdu_req != wanted) begin
+          fail($sformatf("SDU request T-CONT %0d budget %0d, expected %0d and %0d", sdu_req.tcont,
+                         sdu_req.budget, wanted.tcont, wanted.budget));
+        end
+        answer_start.push_back(cycle + $urandom_range(1, latency_max));
+      end
+    end
+  end
+
+  logic source_free;
+
+  always @(posedge clk) begin
+    source_free <= !s_sdu_tvalid || s_sdu_tready;
+    if (rst_n && s_sdu_tvalid && s_sdu_tready) begin
+      beat_t beat;
+      beat = answer_beats.pop_front();
+      if (beat.last) begin
+        void'(answer_start.pop_front());
+        answer_active = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (source_free) begin
+      logic drive;
+      if (!answer_active && answer_start.size() > 0 && cycle >= answer_start[0]) begin
+        answer_active = 1'b1;
+      end
+      drive = answer_active && answer_beats.size() > 0 && $urandom_range(0, source_gap) == 0;
+      s_sdu_tvalid <= drive;
+      if (drive) begin
+        s_sdu_tdata <= answer_beats[0].data;
+        s_sdu_tkeep <= answer_beats[0].keep;
+        s_sdu_tlast <= answer_beats[0].last;
+        s_sdu_tuser <= answer_beats[0].user;
+      end
+    end
+  end
+
+  // the PHY's payload port with backpressure
+
+  always @(negedge clk) begin
+    case (ready_mode)
+      0: m_tready <= 1'b1;
+      1: m_tready <= $urandom_range(0, 1) == 0;
+      2: m_tready <= $urandom_range(0, 7) != 0;
+      default: m_tready <= ((cycle / 16) % 2) == 0;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && m_tready) begin
+      for (int j = 0; j < US_LANES; j++) begin
+        if (m_tkeep[US_LANES-1-j]) begin
+          received.push_back(m_tdata[US_W-1-32*j-:32]);
+        end else if (!m_tlast) begin
+          fail("a beat other than the last keeps fewer than all lanes");
+        end
+      end
+      if (m_tlast) begin
+        int length;
+        int mismatches;
+        if (expected_lengths.size() == 0) begin
+          fail("a packet with no issued grant");
+        end else begin
+          length = expected_lengths.pop_front();
+          if (received.size() != length) begin
+            fail($sformatf("packet %0d has %0d words, expected %0d", packets_received, received.size(), length));
+          end
+          mismatches = 0;
+          for (int k = 0; k < length; k++) begin
+            logic [31:0] wanted;
+            wanted = expected_words.pop_front();
+            if (k < received.size() && received[k] !== wanted && mismatches++ == 0) begin
+              fail($sformatf("packet %0d word %0d is %h, expected %h", packets_received, k, received[k], wanted));
+            end
+          end
+        end
+        received = {};
+        packets_received++;
+      end
+    end
+  end
+
+  // events
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      seen_dropped   += int'(events.list_dropped);
+      seen_ploam     += int'(events.ploam_sent);
+      seen_default   += int'(events.ploam_default_sent);
+      seen_cut       += int'(events.budget_cut);
+      seen_sent      += int'(events.burst_sent);
+      seen_underrun  += int'(events.burst_underrun);
+      seen_abandoned += int'(events.burst_abandoned);
+      seen_mismatch  += int'(events.length_mismatch);
+      seen_built     += int'(events.packet_built);
+    end
+  end
+
+  // groups
+
+  initial begin
+    string dir;
+    int groups;
+    int packets_wanted;
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    onu_id = '0;
+    onu_id_valid = 1'b0;
+    ind = '0;
+    dying_gasp = 1'b0;
+    ploam_wr_push = 1'b0;
+    ploam_wr_message = '0;
+    ploam_default = '0;
+    s_sdu_tvalid = 1'b0;
+    answer_active = 1'b0;
+    source_free = 1'b1;
+    ready_mode = 0;
+    source_gap = 0;
+    verdict_gap = 0;
+    latency_max = 1;
+    if (!$value$plusargs("vectors=%s", dir)) begin
+      $fatal(1, "no +vectors=DIR given");
+    end
+    $readmemh($sformatf("%s/count_d%0d.hex", dir, CFG.ploam_tx_depth), count_mem);
+    word_count = int'(count_mem[0]);
+    if (word_count <= 0 || word_count > MAX_WORDS) begin
+      $fatal(1, "bad vector word count %0d", word_count);
+    end
+    $readmemh($sformatf("%s/vectors_d%0d.hex", dir, CFG.ploam_tx_depth), vector_mem, 0, word_count - 1);
+    p = 0;
+    groups = int'(take_word());
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    for (int group = 0; group < groups; group++) begin
+      int start;
+      ready_mode = $urandom_range(0, 3);
+      source_gap = $urandom_range(0, 3);
+      verdict_gap = $urandom_range(0, 30);
+      latency_max = (group % 4 == 0) ? MAX_LATENCY : $urandom_range(1, MAX_LATENCY);
+      lists_pushed = 0;
+      verdicts_sent = 0;
+      packets_received = 0;
+      outcomes_sent = 0;
+      wanted_sent = 0;
+      wanted_underrun = 0;
+      wanted_abandoned = 0;
+      wanted_mismatch = 0;
+      seen_dropped = 0;
+      seen_ploam = 0;
+      seen_default = 0;
+      seen_cut = 0;
+      seen_sent = 0;
+      seen_underrun = 0;
+      seen_abandoned = 0;
+      seen_mismatch = 0;
+      seen_built = 0;
+      read_group(group);
+      packets_wanted = expected_lengths.size();
+      start = cycle;
+      while (list_sizes.size() > 0 || queue.size() > 0 || verdict_status.size() > 0 ||
+             outcome_due.size() > 0 || expected_lengths.size() > 0) begin
+        @(negedge clk);
+        if (cycle - start > GROUP_CYCLES) begin
+          $display("FAIL group %0d stalled: %0d lists to queue, %0d queued, %0d verdicts, %0d packets left",
+                   group, list_sizes.size(), queue.size(), verdict_status.size(), expected_lengths.size());
+          $fatal(1, "group %0d did not finish", group);
+        end
+      end
+      repeat (SETTLE_CYCLES) @(negedge clk);
+      if (expected_requests.size() != 0 || answer_beats.size() != 0) begin
+        fail($sformatf("group %0d: %0d requests never made, %0d answer beats not taken", group,
+                       expected_requests.size(), answer_beats.size()));
+      end
+      if (seen_dropped != expected_events[0] || seen_ploam != expected_events[1] ||
+          seen_default != expected_events[2] || seen_cut != expected_events[3]) begin
+        fail($sformatf("group %0d events dropped %0d ploam %0d default %0d cut %0d, expected %0d %0d %0d %0d",
+                       group, seen_dropped, seen_ploam, seen_default, seen_cut, expected_events[0],
+                       expected_events[1], expected_events[2], expected_events[3]));
+      end
+      if (seen_sent != wanted_sent || seen_underrun != wanted_underrun || seen_abandoned != wanted_abandoned ||
+          seen_mismatch != wanted_mismatch || seen_built != packets_wanted) begin
+        fail($sformatf("group %0d outcome events %0d %0d %0d %0d built %0d, expected %0d %0d %0d %0d %0d", group,
+                       seen_sent, seen_underrun, seen_abandoned, seen_mismatch, seen_built, wanted_sent,
+                       wanted_underrun, wanted_abandoned, wanted_mismatch, packets_wanted));
+      end
+    end
+    if (p != word_count) begin
+      fail($sformatf("vectors end at word %0d of %0d", p, word_count));
+    end
+    if (errors == 0) begin
+      $display("PASS tb_xgtc_us");
+    end
+    $finish;
+  end
+
+endmodule
