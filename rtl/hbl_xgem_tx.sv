@@ -164,7 +164,18 @@ module hbl_xgem_tx #(
   logic        beat_valid;
   beat_t       beat;
 
-  assign s_sdu_tready = (beat_count_q != 2'd2);
+  // low while the line domain is in reset, so that the source sees no beat taken
+  logic running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign s_sdu_tready = running_q && (beat_count_q != 2'd2);
   assign beat_push = s_sdu_tvalid && s_sdu_tready;
   assign beat_valid = (beat_count_q != '0);
   assign beat = beat_q[beat_rd_q];

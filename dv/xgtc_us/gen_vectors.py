@@ -6,7 +6,9 @@ flat list of 32-bit words:
 
   0      group count
   group  0x5A000000 | group index
-         ONU-ID valid, ONU-ID, IND register (9 bits), dying gasp input
+         ONU-ID valid, ONU-ID, IND register (9 bits), dying gasp input,
+         line reset during the group (its packets and events then go
+         unchecked, and the PLOAM transmit FIFO starts the next group empty)
          default message (12 words)
          P, then P messages of 12 words pushed before the group's grants
          G, then for each grant:
@@ -207,7 +209,8 @@ def generate(rng, depth):
         onu_id = rng.randrange(BROADCAST)
         ind = rng.randrange(1 << 9)
         dying_gasp = int(rng.random() < 0.2)
-        out += [int(onu_id_valid), onu_id, ind, dying_gasp]
+        line_reset = group > 0 and rng.random() < 0.12
+        out += [int(onu_id_valid), onu_id, ind, dying_gasp, int(line_reset)]
         default = [rng.randrange(1 << 32) for _ in range(12)]
         out += default
         pushes = rng.randint(0, depth - len(fifo))
@@ -267,6 +270,8 @@ def generate(rng, depth):
             out.append(len(packet))
             out += packet
         out += events
+        if line_reset:
+            fifo = []
     assert len(out) < MAX_WORDS
     return out
 

@@ -166,6 +166,58 @@ module tb_xgtc_us #(
   int latency_max;
   logic [31:0] received[$];
   logic answer_active;
+  logic source_free;
+  logic line_reset;
+  int resets;
+  int total_packets;
+  int total_dropped;
+  int total_cut;
+  int total_ploam;
+  int total_default;
+  int min_request_latency;
+  int min_packet_latency;
+  longint issued_time[$];
+  longint answer_time[$];
+  logic request_first[$];
+  logic answer_first[$];
+  logic packet_ploamu[$];
+  logic packet_open;
+
+  // the line domain in reset: every queue of the bench is emptied
+  task automatic line_reset_now();
+    rst_n = 1'b0;
+    list_allocs = {};
+    queue = {};
+    list_sizes = {};
+    verdict_status = {};
+    outcome_status = {};
+    outcome_mismatch = {};
+    outcome_due = {};
+    outcome_due_mismatch = {};
+    expected_requests = {};
+    answer_beats = {};
+    answer_start = {};
+    expected_words = {};
+    expected_lengths = {};
+    received = {};
+    issued_time = {};
+    answer_time = {};
+    request_first = {};
+    answer_first = {};
+    packet_ploamu = {};
+    packet_open = 1'b0;
+    answer_active = 1'b0;
+    s_sdu_tvalid = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      if (sdu_req_valid || s_sdu_tready || m_tvalid) begin
+        fail("request, ready or payload valid while the line domain is in reset");
+      end
+    end
+    source_free = 1'b1;
+    rst_n = 1'b1;
+    resets++;
+  endtask
 
   task automatic read_group(int group);
     int pushes;
@@ -179,6 +231,7 @@ module tb_xgtc_us #(
     onu_id = ONU_ID_BITS'(take_word());
     ind = IND_BITS'(take_word());
     dying_gasp = take_word() != 0;
+    line_reset = take_word() != 0;
     for (int k = 0; k < MESSAGE_WORDS_TB; k++) begin
       ploam_default[MESSAGE_BITS-1-32*k-:32] = take_word();
     end
@@ -225,6 +278,7 @@ module tb_xgtc_us #(
           request.tcont = TCONT_BITS'(take_word());
           request.budget = BUDGET_BITS'(take_word());
           expected_requests.push_back(request);
+          request_first.push_back(a == 0);
           beat = '0;
           beat.data = {US_W / 32{$urandom()}};
           beat.user.occupancy = 1'b1;
@@ -268,6 +322,7 @@ module tb_xgtc_us #(
             end
           end
         end
+        packet_ploamu.push_back(allocs[0].ploamu);
         begin
           int length;
           length = int'(take_word());
@@ -342,6 +397,12 @@ module tb_xgtc_us #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && grant_rsp_valid && grant_rsp.status == HBL_GRANT_ISSUED) begin
+      issued_time.push_back($time);
+    end
+  end
+
   // SDU source: requests checked in order, each answered after a random latency
 
   always @(negedge clk) begin
@@ -354,7 +415,17 @@ module tb_xgtc_us #(
         fail($sformatf("unexpected SDU request T-CONT %0d budget %0d", sdu_req.tcont, sdu_req.budget));
       end else begin
         hbl_sdu_req_t wanted;
+        logic first;
         wanted = expected_requests.pop_front();
+        first = request_first.pop_front();
+        answer_first.push_back(first);
+        if (first && issued_time.size() > 0) begin
+          int latency;
+          latency = int'(($time - issued_time.pop_front()) / 10);
+          if (latency < min_request_latency) begin
+            min_request_latency = latency;
+          end
+        end
         if (sdu_req != wanted) begin
           fail($sformatf("SDU request T-CONT %0d budget %0d, expected %0d and %0d", sdu_req.tcont,
                          sdu_req.budget, wanted.tcont, wanted.budget));
@@ -364,13 +435,14 @@ module tb_xgtc_us #(
     end
   end
 
-  logic source_free;
-
   always @(posedge clk) begin
     source_free <= !s_sdu_tvalid || s_sdu_tready;
     if (rst_n && s_sdu_tvalid && s_sdu_tready) begin
       beat_t beat;
       beat = answer_beats.pop_front();
+      if (beat.user.occupancy && answer_first.pop_front()) begin
+        answer_time.push_back($time);
+      end
       if (beat.last) begin
         void'(answer_start.pop_front());
         answer_active = 1'b0;
@@ -404,6 +476,20 @@ module tb_xgtc_us #(
       2: m_tready <= $urandom_range(0, 7) != 0;
       default: m_tready <= ((cycle / 16) % 2) == 0;
     endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && !packet_open && packet_ploamu.size() > 0 && answer_time.size() > 0) begin
+      longint offered;
+      offered = answer_time.pop_front();
+      packet_open <= 1'b1;
+      if (!packet_ploamu.pop_front() && $time > offered && int'(($time - offered) / 10) < min_packet_latency) begin
+        min_packet_latency = int'(($time - offered) / 10);
+      end
+    end
+    if (rst_n && m_tvalid && m_tready && m_tlast) begin
+      packet_open <= 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -476,6 +562,15 @@ module tb_xgtc_us #(
     s_sdu_tvalid = 1'b0;
     answer_active = 1'b0;
     source_free = 1'b1;
+    packet_open = 1'b0;
+    resets = 0;
+    total_packets = 0;
+    total_dropped = 0;
+    total_cut = 0;
+    total_ploam = 0;
+    total_default = 0;
+    min_request_latency = 1 << 30;
+    min_packet_latency = 1 << 30;
     ready_mode = 0;
     source_gap = 0;
     verdict_gap = 0;
@@ -498,6 +593,9 @@ module tb_xgtc_us #(
 
     for (int group = 0; group < groups; group++) begin
       int start;
+      int reset_at;
+      logic reset_done;
+      reset_done = 1'b0;
       ready_mode = $urandom_range(0, 3);
       source_gap = $urandom_range(0, 3);
       verdict_gap = $urandom_range(0, 30);
@@ -522,9 +620,14 @@ module tb_xgtc_us #(
       read_group(group);
       packets_wanted = expected_lengths.size();
       start = cycle;
+      reset_at = start + $urandom_range(10, 4000);
       while (list_sizes.size() > 0 || queue.size() > 0 || verdict_status.size() > 0 ||
              outcome_due.size() > 0 || expected_lengths.size() > 0) begin
         @(negedge clk);
+        if (line_reset && !reset_done && cycle >= reset_at) begin
+          line_reset_now();
+          reset_done = 1'b1;
+        end
         if (cycle - start > GROUP_CYCLES) begin
           $display("FAIL group %0d stalled: %0d lists to queue, %0d queued, %0d verdicts, %0d packets left",
                    group, list_sizes.size(), queue.size(), verdict_status.size(), expected_lengths.size());
@@ -532,6 +635,17 @@ module tb_xgtc_us #(
         end
       end
       repeat (SETTLE_CYCLES) @(negedge clk);
+      if (line_reset) begin
+        if (!reset_done) begin
+          line_reset_now();
+        end
+        continue;
+      end
+      total_packets += packets_wanted;
+      total_dropped += seen_dropped;
+      total_cut += seen_cut;
+      total_ploam += seen_ploam;
+      total_default += seen_default;
       if (expected_requests.size() != 0 || answer_beats.size() != 0) begin
         fail($sformatf("group %0d: %0d requests never made, %0d answer beats not taken", group,
                        expected_requests.size(), answer_beats.size()));
@@ -551,6 +665,13 @@ module tb_xgtc_us #(
     end
     if (p != word_count) begin
       fail($sformatf("vectors end at word %0d of %0d", p, word_count));
+    end
+    $display("%0d packets checked, %0d lists dropped, %0d budget cuts, %0d PLOAMs queued and %0d default sent, %0d line resets",
+             total_packets, total_dropped, total_cut, total_ploam, total_default, resets);
+    $display("shortest latency: %0d edges from an ISSUED verdict to its first request, %0d from a first answer beat to the packet's first beat",
+             min_request_latency, min_packet_latency);
+    if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0) begin
+      fail("the vectors left a case unexercised");
     end
     if (errors == 0) begin
       $display("PASS tb_xgtc_us");
