@@ -1,7 +1,7 @@
 module hbl_xgem_tx #(
     parameter  hbl_pkg::hbl_cfg_t Cfg          = hbl_pkg::HBL_CFG_XGSPON_W64,
-    parameter type                sdu_req_t    = hbl_xgtc_pkg::hbl_sdu_req_t,
-    parameter type                sdu_tuser_t  = hbl_xgtc_pkg::hbl_sdu_tuser_t,
+    parameter  type               sdu_req_t    = hbl_xgtc_pkg::hbl_sdu_req_t,
+    parameter  type               sdu_tuser_t  = hbl_xgtc_pkg::hbl_sdu_tuser_t,
     localparam int unsigned       W            = Cfg.width,
     localparam int unsigned       US_W         = 2 * W,
     localparam int unsigned       US_LANES     = US_W / 32,
@@ -25,15 +25,15 @@ module hbl_xgem_tx #(
     output sdu_req_t                                               sdu_req,
     input  logic                                                   s_sdu_tvalid,
     output logic                                                   s_sdu_tready,
-    input  logic                          [                US_W-1:0] s_sdu_tdata,
-    input  logic                          [              US_W/8-1:0] s_sdu_tkeep,
+    input  logic                          [        US_W-1:0]       s_sdu_tdata,
+    input  logic                          [      US_W/8-1:0]       s_sdu_tkeep,
     input  logic                                                   s_sdu_tlast,
     input  sdu_tuser_t                                             s_sdu_tuser,
     // words of each allocation, first word in index 0
     output logic                                                   out_valid,
     input  logic                                                   out_ready,
     output logic                          [BUNDLE_WORDS-1:0][31:0] out_words,
-    output logic                          [     BUNDLE_BITS-1:0] out_count,
+    output logic                          [ BUNDLE_BITS-1:0]       out_count,
     output logic                                                   out_burst_end,
     output logic                                                   budget_cut
 );
@@ -86,14 +86,14 @@ module hbl_xgem_tx #(
     return (a < b) ? a : b;
   endfunction
 
-  function automatic logic [63:0] xgem_header(logic [PLI_BITS-1:0] pli, logic [PORT_ID_BITS-1:0] port_id,
-                                              logic lf);
+  function automatic logic [63:0] xgem_header(logic [PLI_BITS-1:0] pli,
+                                              logic [PORT_ID_BITS-1:0] port_id, logic lf);
     return hec_structure({pli, KEY_INDEX_BITS'(0), port_id, OPTIONS_BITS'(0), lf});
   endfunction
 
   // requests, sent as allocations arrive
 
-  pending_t                        pending_q      [AHEAD];
+  pending_t                        pending_q       [AHEAD];
   logic     [      AHEAD_BITS-1:0] pending_wr_q;
   logic     [      AHEAD_BITS-1:0] pending_rd_q;
   logic     [AHEAD_COUNT_BITS-1:0] pending_count_q;
@@ -145,8 +145,8 @@ module hbl_xgem_tx #(
       pending_rd_q    <= '0;
       pending_count_q <= '0;
     end else begin
-      pending_wr_q    <= pending_wr_q + AHEAD_BITS'(pending_push);
-      pending_rd_q    <= pending_rd_q + AHEAD_BITS'(pending_pop);
+      pending_wr_q <= pending_wr_q + AHEAD_BITS'(pending_push);
+      pending_rd_q <= pending_rd_q + AHEAD_BITS'(pending_pop);
       pending_count_q <= pending_count_q + AHEAD_COUNT_BITS'(pending_push) - AHEAD_COUNT_BITS'(pending_pop);
     end
   end
@@ -155,7 +155,7 @@ module hbl_xgem_tx #(
 
   // answer beats, through a two-entry buffer
 
-  beat_t       beat_q    [2];
+  beat_t       beat_q       [2];
   logic        beat_wr_q;
   logic        beat_rd_q;
   logic  [1:0] beat_count_q;
@@ -165,7 +165,7 @@ module hbl_xgem_tx #(
   beat_t       beat;
 
   // low while the line domain is in reset, so that the source sees no beat taken
-  logic running_q;
+  logic        running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,7 +182,12 @@ module hbl_xgem_tx #(
 
   always_ff @(posedge clk) begin
     if (beat_push) begin
-      beat_q[beat_wr_q] <= '{data: s_sdu_tdata, keep: s_sdu_tkeep, last: s_sdu_tlast, user: s_sdu_tuser};
+      beat_q[beat_wr_q] <= '{
+          data: s_sdu_tdata,
+          keep: s_sdu_tkeep,
+          last: s_sdu_tlast,
+          user: s_sdu_tuser
+      };
     end
   end
 
@@ -212,34 +217,34 @@ module hbl_xgem_tx #(
 
   // fragments, cuts and fill
 
-  state_e                  state_q;
-  state_e                  state_d;
-  budget_t                 remaining_q;
-  budget_t                 remaining_d;
-  frame_words_t            words_left_q;
-  frame_words_t            words_left_d;
-  logic                    discard_q;
-  logic                    discard_d;
-  logic                    pad_return_q;
-  logic                    pad_return_d;
-  logic                    advance;
-  logic                    emit;
-  logic                    cut;
-  logic                    with_header;
-  logic         [    63:0] header;
-  frame_words_t            payload_count;
-  logic                    payload_zero;
-  logic                    close;
-  bundle_t                 words_d;
-  logic [BUNDLE_BITS-1:0]  count_d;
+  state_e                          state_q;
+  state_e                          state_d;
+  budget_t                         remaining_q;
+  budget_t                         remaining_d;
+  frame_words_t                    words_left_q;
+  frame_words_t                    words_left_d;
+  logic                            discard_q;
+  logic                            discard_d;
+  logic                            pad_return_q;
+  logic                            pad_return_d;
+  logic                            advance;
+  logic                            emit;
+  logic                            cut;
+  logic                            with_header;
+  logic          [           63:0] header;
+  frame_words_t                    payload_count;
+  logic                            payload_zero;
+  logic                            close;
+  bundle_t                         words_d;
+  logic          [BUNDLE_BITS-1:0] count_d;
 
   // new fragment
 
-  hbl_sdu_frag_t           frag;
-  frame_words_t            frag_words;
-  budget_t                 frag_bytes;
-  logic                    frag_fits;
-  budget_t                 cut_payload;
+  hbl_sdu_frag_t                   frag;
+  frame_words_t                    frag_words;
+  budget_t                         frag_bytes;
+  logic                            frag_fits;
+  budget_t                         cut_payload;
 
   assign frag        = beat.user.frag;
   assign frag_words  = padded_words(frag.length);
@@ -343,12 +348,12 @@ module hbl_xgem_tx #(
         if (advance) begin
           emit = 1'b1;
           if (remaining_q >= HEADER_BYTES) begin
-            with_header   = 1'b1;
-            header        = xgem_header(idle_long ? PLI_BITS'(IDLE_PLI_MAX) : PLI_BITS'(idle_payload),
-                                        PORT_ID_IDLE, 1'b1);
+            with_header = 1'b1;
+            header = xgem_header(idle_long ? PLI_BITS'(IDLE_PLI_MAX) : PLI_BITS'(idle_payload),
+                                 PORT_ID_IDLE, 1'b1);
             payload_count = min_words(LANE_COUNT, idle_words);
-            words_left_d  = idle_words - payload_count;
-            remaining_d   = remaining_q - HEADER_BYTES - budget_t'({idle_words, 2'b00});
+            words_left_d = idle_words - payload_count;
+            remaining_d = remaining_q - HEADER_BYTES - budget_t'({idle_words, 2'b00});
             if (words_left_d != '0) begin
               state_d = S_PAD;
             end
@@ -377,7 +382,7 @@ module hbl_xgem_tx #(
     end
     for (int lane = 0; lane < US_LANES; lane++) begin
       if (frame_words_t'(lane) < payload_count && !payload_zero) begin
-        words_d[lane+(with_header ? 2 : 0)] = beat_words[lane];
+        words_d[lane+(with_header?2 : 0)] = beat_words[lane];
       end
     end
     if (state_q == S_OCC) begin
@@ -406,11 +411,11 @@ module hbl_xgem_tx #(
 
   // output register
 
-  logic                   out_valid_q;
-  bundle_t                out_words_q;
-  logic [BUNDLE_BITS-1:0] out_count_q;
-  logic                   out_burst_end_q;
-  logic                   budget_cut_q;
+  logic                      out_valid_q;
+  bundle_t                   out_words_q;
+  logic    [BUNDLE_BITS-1:0] out_count_q;
+  logic                      out_burst_end_q;
+  logic                      budget_cut_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,12 +478,18 @@ module hbl_xgem_tx #(
 
   ap_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sdu_req_valid && !sdu_req_ready |=> sdu_req_valid && $stable(sdu_req))
+      sdu_req_valid && !sdu_req_ready |=> sdu_req_valid && $stable(
+      sdu_req
+  ))
   else $error("SDU request changed while waiting");
 
   ap_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_words) && $stable(out_count))
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_words
+  ) && $stable(
+      out_count
+  ))
   else $error("word bundle changed while waiting");
 
   ap_beat_room :

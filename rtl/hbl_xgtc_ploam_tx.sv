@@ -34,7 +34,7 @@ module hbl_xgtc_ploam_tx #(
 
   // message slots
 
-  logic  [MESSAGE_BITS-1:0] slot_q        [DEPTH];
+  logic  [MESSAGE_BITS-1:0] slot_q       [DEPTH];
   slot_t                    write_slot_q;
   slot_t                    read_slot_q;
   logic  [  COUNT_BITS-1:0] count_q;

@@ -1,55 +1,55 @@
 module hbl_xgtc_us_framer #(
     parameter  hbl_pkg::hbl_cfg_t Cfg          = hbl_pkg::HBL_CFG_XGSPON_W64,
-    parameter type                grant_rsp_t  = hbl_pkg::hbl_grant_rsp_t,
-    parameter type                sdu_req_t    = hbl_xgtc_pkg::hbl_sdu_req_t,
-    parameter type                sdu_tuser_t  = hbl_xgtc_pkg::hbl_sdu_tuser_t,
+    parameter  type               grant_rsp_t  = hbl_pkg::hbl_grant_rsp_t,
+    parameter  type               sdu_req_t    = hbl_xgtc_pkg::hbl_sdu_req_t,
+    parameter  type               sdu_tuser_t  = hbl_xgtc_pkg::hbl_sdu_tuser_t,
     localparam int unsigned       W            = Cfg.width,
     localparam int unsigned       US_W         = 2 * W,
     localparam int unsigned       US_LANES     = US_W / 32,
     localparam int unsigned       MESSAGE_BITS = hbl_xgtc_us_framer_pkg::MESSAGE_BITS,
     localparam int unsigned       COUNT_BITS   = hbl_xgtc_us_framer_pkg::PLOAM_TX_COUNT_BITS
 ) (
-    input  logic                                                   clk,
+    input logic clk,
     // rst_n also disables the checks at the end of the module
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                   rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // header fields from the register file
-    input  logic                          [hbl_xgtc_pkg::ONU_ID_BITS-1:0] onu_id,
-    input  logic                                                   onu_id_valid,
-    input  logic                          [hbl_xgtc_pkg::IND_BITS-1:0] ind,
-    input  logic                                                   dying_gasp,
+    input logic [hbl_xgtc_pkg::ONU_ID_BITS-1:0] onu_id,
+    input logic onu_id_valid,
+    input logic [hbl_xgtc_pkg::IND_BITS-1:0] ind,
+    input logic dying_gasp,
     // allocation queue of the bandwidth map
-    input  hbl_xgtc_pkg::hbl_xgtc_alloc_t                          alloc_head,
-    input  logic                                                   alloc_head_valid,
-    output logic                                                   alloc_pop,
+    input hbl_xgtc_pkg::hbl_xgtc_alloc_t alloc_head,
+    input logic alloc_head_valid,
+    output logic alloc_pop,
     // verdicts and outcomes come in grant order, so the tag is not read
-    input  logic                                                   grant_rsp_valid,
+    input logic grant_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  grant_rsp_t                                             grant_rsp,
+    input grant_rsp_t grant_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     // payload stream to the PHY
-    output logic                                                   m_tvalid,
-    input  logic                                                   m_tready,
-    output logic                          [                US_W-1:0] m_tdata,
-    output logic                          [            US_LANES-1:0] m_tkeep,
-    output logic                                                   m_tlast,
+    output logic m_tvalid,
+    input logic m_tready,
+    output logic [US_W-1:0] m_tdata,
+    output logic [US_LANES-1:0] m_tkeep,
+    output logic m_tlast,
     // SDU source
-    output logic                                                   sdu_req_valid,
-    input  logic                                                   sdu_req_ready,
-    output sdu_req_t                                               sdu_req,
-    input  logic                                                   s_sdu_tvalid,
-    output logic                                                   s_sdu_tready,
-    input  logic                          [                US_W-1:0] s_sdu_tdata,
-    input  logic                          [              US_W/8-1:0] s_sdu_tkeep,
-    input  logic                                                   s_sdu_tlast,
-    input  sdu_tuser_t                                             s_sdu_tuser,
+    output logic sdu_req_valid,
+    input logic sdu_req_ready,
+    output sdu_req_t sdu_req,
+    input logic s_sdu_tvalid,
+    output logic s_sdu_tready,
+    input logic [US_W-1:0] s_sdu_tdata,
+    input logic [US_W/8-1:0] s_sdu_tkeep,
+    input logic s_sdu_tlast,
+    input sdu_tuser_t s_sdu_tuser,
     // PLOAM transmit FIFO, written by the register file
-    input  logic                          [        MESSAGE_BITS-1:0] ploam_wr_message,
-    input  logic                                                   ploam_wr_push,
-    input  logic                          [        MESSAGE_BITS-1:0] ploam_default,
-    output logic                          [          COUNT_BITS-1:0] ploam_count,
-    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                  events
+    input logic [MESSAGE_BITS-1:0] ploam_wr_message,
+    input logic ploam_wr_push,
+    input logic [MESSAGE_BITS-1:0] ploam_default,
+    output logic [COUNT_BITS-1:0] ploam_count,
+    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events
 );
 
   import hbl_pkg::*;
@@ -143,13 +143,13 @@ module hbl_xgtc_us_framer #(
 
   // list walk: drop a rejected list, pass an issued one to encapsulation
 
-  logic                        list_first_q;
-  logic                        xgem_alloc_valid;
-  logic                        xgem_alloc_ready;
-  logic                        burst_push;
-  logic                        burst_room;
-  logic                        drop;
-  logic                        list_dropped_q;
+  logic list_first_q;
+  logic xgem_alloc_valid;
+  logic xgem_alloc_ready;
+  logic burst_push;
+  logic burst_room;
+  logic drop;
+  logic list_dropped_q;
 
   assign drop = verdict_valid && !verdict_head && alloc_head_valid;
   assign xgem_alloc_valid = verdict_valid && verdict_head && alloc_head_valid && (!list_first_q || burst_room);
@@ -171,11 +171,11 @@ module hbl_xgtc_us_framer #(
 
   // bursts whose first allocation has been requested
 
-  logic [        BURST_DEPTH-1:0] burst_ploamu_q;
-  logic [         BURST_BITS-1:0] burst_wr_q;
-  logic [         BURST_BITS-1:0] burst_rd_q;
-  logic [   BURST_COUNT_BITS-1:0] burst_count_q;
-  logic                           burst_pop;
+  logic [     BURST_DEPTH-1:0] burst_ploamu_q;
+  logic [      BURST_BITS-1:0] burst_wr_q;
+  logic [      BURST_BITS-1:0] burst_rd_q;
+  logic [BURST_COUNT_BITS-1:0] burst_count_q;
+  logic                        burst_pop;
 
   assign burst_room = (burst_count_q != BURST_COUNT_BITS'(BURST_DEPTH));
 
@@ -189,20 +189,20 @@ module hbl_xgtc_us_framer #(
       if (burst_push) begin
         burst_ploamu_q[burst_wr_q] <= alloc_head.ploamu;
       end
-      burst_wr_q    <= burst_wr_q + BURST_BITS'(burst_push);
-      burst_rd_q    <= burst_rd_q + BURST_BITS'(burst_pop);
+      burst_wr_q <= burst_wr_q + BURST_BITS'(burst_push);
+      burst_rd_q <= burst_rd_q + BURST_BITS'(burst_pop);
       burst_count_q <= burst_count_q + BURST_COUNT_BITS'(burst_push) - BURST_COUNT_BITS'(burst_pop);
     end
   end
 
   // encapsulation
 
-  logic                   xgem_out_valid;
-  logic                   xgem_out_ready;
-  bundle_t                xgem_out_words;
-  logic [BUNDLE_BITS-1:0] xgem_out_count;
-  logic                   xgem_out_burst_end;
-  logic                   budget_cut;
+  logic                      xgem_out_valid;
+  logic                      xgem_out_ready;
+  bundle_t                   xgem_out_words;
+  logic    [BUNDLE_BITS-1:0] xgem_out_count;
+  logic                      xgem_out_burst_end;
+  logic                      budget_cut;
 
   hbl_xgem_tx #(
       .Cfg        (Cfg),
@@ -264,20 +264,20 @@ module hbl_xgtc_us_framer #(
     B_TRAILER
   } build_e;
 
-  build_e                 build_q;
-  logic   [STEP_BITS-1:0] step_q;
-  logic                   burst_ploamu;
-  logic                   ploam_waiting;
-  logic   [ IND_BITS-1:0] ind_sent;
-  logic   [ONU_ID_BITS-1:0] onu_id_sent;
-  logic                   pack_valid;
-  logic                   pack_ready;
-  bundle_t                pack_words;
-  logic [BUNDLE_BITS-1:0] pack_count;
-  logic                   pack_trailer;
-  logic                   pack_fire;
+  build_e                    build_q;
+  logic    [  STEP_BITS-1:0] step_q;
+  logic                      burst_ploamu;
+  logic                      ploam_waiting;
+  logic    [   IND_BITS-1:0] ind_sent;
+  logic    [ONU_ID_BITS-1:0] onu_id_sent;
+  logic                      pack_valid;
+  logic                      pack_ready;
+  bundle_t                   pack_words;
+  logic    [BUNDLE_BITS-1:0] pack_count;
+  logic                      pack_trailer;
+  logic                      pack_fire;
 
-  assign burst_ploamu = burst_ploamu_q[burst_rd_q];
+  assign burst_ploamu  = burst_ploamu_q[burst_rd_q];
 
   // a further message waits when the FIFO holds more than this burst takes
   assign ploam_waiting = (ploam_count > COUNT_BITS'(burst_ploamu));
@@ -364,13 +364,13 @@ module hbl_xgtc_us_framer #(
   // until it has left, so no beat mixes two packets.
   logic [PACK_WORDS-1:0][31:0] pack_q;
   logic [PACK_WORDS-1:0][31:0] pack_d;
-  logic [   PACK_BITS-1:0]     fill_q;
-  logic [   PACK_BITS-1:0]     fill_kept;
+  logic [ PACK_BITS-1:0]       fill_q;
+  logic [ PACK_BITS-1:0]       fill_kept;
   logic                        end_q;
-  logic [              31:0]   bip_q;
-  logic [              31:0]   bip_words;
+  logic [          31:0]       bip_q;
+  logic [          31:0]       bip_words;
   logic                        take;
-  logic [   PACK_BITS-1:0]     take_count;
+  logic [ PACK_BITS-1:0]       take_count;
   logic                        take_last;
   logic                        skid_room;
 
@@ -437,7 +437,7 @@ module hbl_xgtc_us_framer #(
     logic                last;
   } beat_t;
 
-  beat_t       skid_q     [2];
+  beat_t       skid_q       [2];
   logic        skid_wr_q;
   logic        skid_rd_q;
   logic  [1:0] skid_count_q;
@@ -504,7 +504,8 @@ module hbl_xgtc_us_framer #(
     if (!rst_n) begin
       packet_words_q <= '0;
     end else if (skid_pop) begin
-      packet_words_q <= m_tlast ? '0 : packet_words_q + ($bits(packet_words_q))'($countones(m_tkeep));
+      packet_words_q <= m_tlast ? '0 :
+          packet_words_q + ($bits(packet_words_q))'($countones(m_tkeep));
     end
   end
 
@@ -526,18 +527,27 @@ module hbl_xgtc_us_framer #(
   else $error("packer overrun");
 
   ap_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_tvalid && !m_tlast |-> m_tkeep == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tlast |-> m_tkeep == '1)
   else $error("a beat before the last of a packet keeps fewer than all lanes");
 
   ap_stream_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tvalid && !m_tready |=> m_tvalid && $stable(m_tdata) && $stable(m_tkeep) && $stable(m_tlast))
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tkeep
+  ) && $stable(
+      m_tlast
+  ))
   else $error("payload beat changed while waiting");
 
   ap_packet_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_pop && m_tlast |-> packet_words_q + ($bits(packet_words_q))'($countones(m_tkeep)) >= 2)
+      skid_pop && m_tlast |-> packet_words_q + ($bits(
+      packet_words_q
+  ))'($countones(
+      m_tkeep
+  )) >= 2)
   else $error("a packet shorter than its header and trailer");
 
   ap_ploam_order :

@@ -129,59 +129,59 @@ module tb_xgtc_us #(
     hbl_sdu_tuser_t    user;
   } beat_t;
 
-  hbl_xgtc_alloc_t list_allocs[$];      // every list of the group, in grant order
-  hbl_xgtc_alloc_t queue[$];            // the allocation queue the framer reads
-  int list_sizes[$];
-  logic [3:0] verdict_status[$];
-  logic [3:0] outcome_status[$];
-  logic outcome_mismatch[$];
-  logic [3:0] outcome_due[$];
-  logic outcome_due_mismatch[$];
-  hbl_sdu_req_t expected_requests[$];
-  beat_t answer_beats[$];
-  int answer_start[$];
-  logic [31:0] expected_words[$];
-  int expected_lengths[$];
-  int lists_pushed;
-  int verdicts_sent;
-  int packets_received;
-  int outcomes_sent;
-  int expected_events[4];
-  int seen_dropped;
-  int seen_ploam;
-  int seen_default;
-  int seen_cut;
-  int seen_sent;
-  int seen_underrun;
-  int seen_abandoned;
-  int seen_mismatch;
-  int seen_built;
-  int wanted_sent;
-  int wanted_underrun;
-  int wanted_abandoned;
-  int wanted_mismatch;
-  int ready_mode;
-  int source_gap;
-  int verdict_gap;
-  int latency_max;
-  logic [31:0] received[$];
-  logic answer_active;
-  logic source_free;
-  logic line_reset;
-  int resets;
-  int total_packets;
-  int total_dropped;
-  int total_cut;
-  int total_ploam;
-  int total_default;
-  int min_request_latency;
-  int min_packet_latency;
-  longint issued_time[$];
-  longint answer_time[$];
-  logic request_first[$];
-  logic answer_first[$];
-  logic packet_ploamu[$];
-  logic packet_open;
+  hbl_xgtc_alloc_t        list_allocs         [$];  // every list of the group, in grant order
+  hbl_xgtc_alloc_t        queue               [$];  // the allocation queue the framer reads
+  int                     list_sizes          [$];
+  logic            [ 3:0] verdict_status      [$];
+  logic            [ 3:0] outcome_status      [$];
+  logic                   outcome_mismatch    [$];
+  logic            [ 3:0] outcome_due         [$];
+  logic                   outcome_due_mismatch[$];
+  hbl_sdu_req_t           expected_requests   [$];
+  beat_t                  answer_beats        [$];
+  int                     answer_start        [$];
+  logic            [31:0] expected_words      [$];
+  int                     expected_lengths    [$];
+  int                     lists_pushed;
+  int                     verdicts_sent;
+  int                     packets_received;
+  int                     outcomes_sent;
+  int                     expected_events     [4];
+  int                     seen_dropped;
+  int                     seen_ploam;
+  int                     seen_default;
+  int                     seen_cut;
+  int                     seen_sent;
+  int                     seen_underrun;
+  int                     seen_abandoned;
+  int                     seen_mismatch;
+  int                     seen_built;
+  int                     wanted_sent;
+  int                     wanted_underrun;
+  int                     wanted_abandoned;
+  int                     wanted_mismatch;
+  int                     ready_mode;
+  int                     source_gap;
+  int                     verdict_gap;
+  int                     latency_max;
+  logic            [31:0] received            [$];
+  logic                   answer_active;
+  logic                   source_free;
+  logic                   line_reset;
+  int                     resets;
+  int                     total_packets;
+  int                     total_dropped;
+  int                     total_cut;
+  int                     total_ploam;
+  int                     total_default;
+  int                     min_request_latency;
+  int                     min_packet_latency;
+  longint                 issued_time         [$];
+  longint                 answer_time         [$];
+  logic                   request_first       [$];
+  logic                   answer_first        [$];
+  logic                   packet_ploamu       [$];
+  logic                   packet_open;
 
   // the line domain in reset: every queue of the bench is emptied
   task automatic line_reset_now();
@@ -275,7 +275,7 @@ module tb_xgtc_us #(
           hbl_sdu_req_t request;
           int fragments;
           beat_t beat;
-          request.tcont = TCONT_BITS'(take_word());
+          request.tcont  = TCONT_BITS'(take_word());
           request.budget = BUDGET_BITS'(take_word());
           expected_requests.push_back(request);
           request_first.push_back(a == 0);
@@ -308,7 +308,7 @@ module tb_xgtc_us #(
               for (int b = 0; b < BEAT_BYTES; b++) begin
                 int index = n * BEAT_BYTES + b;
                 if (index < length) begin
-                  beat.data[US_W-1-8*b-:8] = bytes[index];
+                  beat.data[US_W-1-8*b-:8]  = bytes[index];
                   beat.keep[BEAT_BYTES-1-b] = 1'b1;
                 end else begin
                   // bytes outside TKEEP must not reach the line
@@ -358,8 +358,9 @@ module tb_xgtc_us #(
           void'(queue.pop_front());
         end
       end
-      if (list_sizes.size() > 0 && queue.size() + list_sizes[0] <= QUEUE_DEPTH &&
-          $urandom_range(0, 3) != 0) begin
+      if (list_sizes.size() > 0 && queue.size() + list_sizes[0] <= QUEUE_DEPTH && $urandom_range(
+              0, 3
+          ) != 0) begin
         for (int a = 0; a < list_sizes[0]; a++) begin
           queue.push_back(list_allocs.pop_front());
         end
@@ -381,14 +382,17 @@ module tb_xgtc_us #(
     grant_rsp_valid <= 1'b0;
     grant_rsp <= '0;
     if (rst_n) begin
-      if (outcome_due.size() > 0 && packets_received > outcomes_sent && $urandom_range(0, 2) == 0) begin
+      if (outcome_due.size() > 0 && packets_received > outcomes_sent && $urandom_range(
+              0, 2
+          ) == 0) begin
         grant_rsp_valid <= 1'b1;
         grant_rsp.tag <= 8'(outcomes_sent);
         grant_rsp.status <= hbl_grant_status_e'(outcome_due.pop_front());
         grant_rsp.length_mismatch <= outcome_due_mismatch.pop_front();
         outcomes_sent++;
-      end else if (verdict_status.size() > 0 && lists_pushed > verdicts_sent &&
-                   $urandom_range(0, verdict_gap) == 0) begin
+      end else if (verdict_status.size() > 0 && lists_pushed > verdicts_sent && $urandom_range(
+              0, verdict_gap
+          ) == 0) begin
         grant_rsp_valid <= 1'b1;
         grant_rsp.tag <= 8'(verdicts_sent);
         grant_rsp.status <= hbl_grant_status_e'(verdict_status.pop_front());
@@ -412,12 +416,13 @@ module tb_xgtc_us #(
   always @(posedge clk) begin
     if (rst_n && sdu_req_valid && sdu_req_ready) begin
       if (expected_requests.size() == 0) begin
-        fail($sformatf("unexpected SDU request T-CONT %0d budget %0d", sdu_req.tcont, sdu_req.budget));
+        fail($sformatf("unexpected SDU request T-CONT %0d budget %0d", sdu_req.tcont, sdu_req.budget
+             ));
       end else begin
         hbl_sdu_req_t wanted;
         logic first;
         wanted = expected_requests.pop_front();
-        first = request_first.pop_front();
+        first  = request_first.pop_front();
         answer_first.push_back(first);
         if (first && issued_time.size() > 0) begin
           int latency;
@@ -427,8 +432,13 @@ module tb_xgtc_us #(
           end
         end
         if (sdu_req != wanted) begin
-          fail($sformatf("SDU request T-CONT %0d budget %0d, expected %0d and %0d", sdu_req.tcont,
-                         sdu_req.budget, wanted.tcont, wanted.budget));
+          fail($sformatf(
+               "SDU request T-CONT %0d budget %0d, expected %0d and %0d",
+               sdu_req.tcont,
+               sdu_req.budget,
+               wanted.tcont,
+               wanted.budget
+               ));
         end
         answer_start.push_back(cycle + $urandom_range(1, latency_max));
       end
@@ -509,14 +519,19 @@ module tb_xgtc_us #(
         end else begin
           length = expected_lengths.pop_front();
           if (received.size() != length) begin
-            fail($sformatf("packet %0d has %0d words, expected %0d", packets_received, received.size(), length));
+            fail($sformatf(
+                 "packet %0d has %0d words, expected %0d", packets_received, received.size(), length
+                 ));
           end
           mismatches = 0;
           for (int k = 0; k < length; k++) begin
             logic [31:0] wanted;
             wanted = expected_words.pop_front();
             if (k < received.size() && received[k] !== wanted && mismatches++ == 0) begin
-              fail($sformatf("packet %0d word %0d is %h, expected %h", packets_received, k, received[k], wanted));
+              fail(
+                  $sformatf(
+                  "packet %0d word %0d is %h, expected %h", packets_received, k, received[k], wanted
+                  ));
             end
           end
         end
@@ -531,15 +546,15 @@ module tb_xgtc_us #(
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
-      seen_dropped   += int'(events.list_dropped);
-      seen_ploam     += int'(events.ploam_sent);
-      seen_default   += int'(events.ploam_default_sent);
-      seen_cut       += int'(events.budget_cut);
-      seen_sent      += int'(events.burst_sent);
-      seen_underrun  += int'(events.burst_underrun);
+      seen_dropped += int'(events.list_dropped);
+      seen_ploam += int'(events.ploam_sent);
+      seen_default += int'(events.ploam_default_sent);
+      seen_cut += int'(events.budget_cut);
+      seen_sent += int'(events.burst_sent);
+      seen_underrun += int'(events.burst_underrun);
       seen_abandoned += int'(events.burst_abandoned);
-      seen_mismatch  += int'(events.length_mismatch);
-      seen_built     += int'(events.packet_built);
+      seen_mismatch += int'(events.length_mismatch);
+      seen_built += int'(events.packet_built);
     end
   end
 
@@ -583,7 +598,8 @@ module tb_xgtc_us #(
     if (word_count <= 0 || word_count > MAX_WORDS) begin
       $fatal(1, "bad vector word count %0d", word_count);
     end
-    $readmemh($sformatf("%s/vectors_d%0d.hex", dir, CFG.ploam_tx_depth), vector_mem, 0, word_count - 1);
+    $readmemh($sformatf("%s/vectors_d%0d.hex", dir, CFG.ploam_tx_depth), vector_mem, 0,
+              word_count - 1);
     p = 0;
     groups = int'(take_word());
 
@@ -592,8 +608,8 @@ module tb_xgtc_us #(
     repeat (5) @(negedge clk);
 
     for (int group = 0; group < groups; group++) begin
-      int start;
-      int reset_at;
+      int   start;
+      int   reset_at;
       logic reset_done;
       reset_done = 1'b0;
       ready_mode = $urandom_range(0, 3);
@@ -629,8 +645,10 @@ module tb_xgtc_us #(
           reset_done = 1'b1;
         end
         if (cycle - start > GROUP_CYCLES) begin
-          $display("FAIL group %0d stalled: %0d lists to queue, %0d queued, %0d verdicts, %0d packets left",
-                   group, list_sizes.size(), queue.size(), verdict_status.size(), expected_lengths.size());
+          $display(
+              "FAIL group %0d stalled: %0d lists to queue, %0d queued, %0d verdicts, %0d packets left",
+              group, list_sizes.size(), queue.size(), verdict_status.size(),
+              expected_lengths.size());
           $fatal(1, "group %0d did not finish", group);
         end
       end
@@ -647,29 +665,55 @@ module tb_xgtc_us #(
       total_ploam += seen_ploam;
       total_default += seen_default;
       if (expected_requests.size() != 0 || answer_beats.size() != 0) begin
-        fail($sformatf("group %0d: %0d requests never made, %0d answer beats not taken", group,
-                       expected_requests.size(), answer_beats.size()));
+        fail($sformatf(
+             "group %0d: %0d requests never made, %0d answer beats not taken",
+             group,
+             expected_requests.size(),
+             answer_beats.size()
+             ));
       end
       if (seen_dropped != expected_events[0] || seen_ploam != expected_events[1] ||
           seen_default != expected_events[2] || seen_cut != expected_events[3]) begin
-        fail($sformatf("group %0d events dropped %0d ploam %0d default %0d cut %0d, expected %0d %0d %0d %0d",
-                       group, seen_dropped, seen_ploam, seen_default, seen_cut, expected_events[0],
-                       expected_events[1], expected_events[2], expected_events[3]));
+        fail($sformatf(
+             "group %0d events dropped %0d ploam %0d default %0d cut %0d, expected %0d %0d %0d %0d",
+             group,
+             seen_dropped,
+             seen_ploam,
+             seen_default,
+             seen_cut,
+             expected_events[0],
+             expected_events[1],
+             expected_events[2],
+             expected_events[3]
+             ));
       end
       if (seen_sent != wanted_sent || seen_underrun != wanted_underrun || seen_abandoned != wanted_abandoned ||
           seen_mismatch != wanted_mismatch || seen_built != packets_wanted) begin
-        fail($sformatf("group %0d outcome events %0d %0d %0d %0d built %0d, expected %0d %0d %0d %0d %0d", group,
-                       seen_sent, seen_underrun, seen_abandoned, seen_mismatch, seen_built, wanted_sent,
-                       wanted_underrun, wanted_abandoned, wanted_mismatch, packets_wanted));
+        fail($sformatf(
+             "group %0d outcome events %0d %0d %0d %0d built %0d, expected %0d %0d %0d %0d %0d",
+             group,
+             seen_sent,
+             seen_underrun,
+             seen_abandoned,
+             seen_mismatch,
+             seen_built,
+             wanted_sent,
+             wanted_underrun,
+             wanted_abandoned,
+             wanted_mismatch,
+             packets_wanted
+             ));
       end
     end
     if (p != word_count) begin
       fail($sformatf("vectors end at word %0d of %0d", p, word_count));
     end
-    $display("%0d packets checked, %0d lists dropped, %0d budget cuts, %0d PLOAMs queued and %0d default sent, %0d line resets",
-             total_packets, total_dropped, total_cut, total_ploam, total_default, resets);
-    $display("shortest latency: %0d edges from an ISSUED verdict to its first request, %0d from a first answer beat to the packet's first beat",
-             min_request_latency, min_packet_latency);
+    $display(
+        "%0d packets checked, %0d lists dropped, %0d budget cuts, %0d PLOAMs queued and %0d default sent, %0d line resets",
+        total_packets, total_dropped, total_cut, total_ploam, total_default, resets);
+    $display(
+        "shortest latency: %0d edges from an ISSUED verdict to its first request, %0d from a first answer beat to the packet's first beat",
+        min_request_latency, min_packet_latency);
     if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0) begin
       fail("the vectors left a case unexercised");
     end
