@@ -8,7 +8,9 @@ flat list of 32-bit words:
   group  0x5A000000 | group index
          ONU-ID valid, ONU-ID, IND register (9 bits), dying gasp input,
          line reset during the group (its packets and events then go
-         unchecked, and the PLOAM transmit FIFO starts the next group empty)
+         unchecked, and the PLOAM transmit FIFO starts the next group empty),
+         rate group (the last: one allocation of back-to-back 1- to 8-byte
+         SDUs, whose sustained rate the bench measures)
          default message (12 words)
          P, then P messages of 12 words pushed before the group's grants
          G, then for each grant:
@@ -36,6 +38,7 @@ import numpy as np
 GROUPS = 40
 # the smallest allocation queue, at the range-minimum build, holds 8 entries
 MAX_LIST = 8
+RATE_WORDS = 3000
 GROUP_MAGIC = 0x5A000000
 ISSUED, SENT, UNDERRUN, ABANDONED = 0, 1, 2, 3
 REJECTIONS = [4, 5, 6, 7, 8]  # late, overlap, bad frame, bad profile, flushed
@@ -158,6 +161,16 @@ def random_fragments(rng, budget):
     return fragments
 
 
+def tiny_fragments(rng, budget):
+    """Back-to-back 1- to 8-byte SDUs, filling the budget."""
+    fragments = []
+    while budget >= 16:
+        length = rng.randint(1, 8)
+        fragments.append((rng.randrange(1 << 16), length, True, bytes(rng.randrange(256) for _ in range(length))))
+        budget -= 8 + padded(length)
+    return fragments
+
+
 def encapsulate(allocation, occupancy, fragments):
     """Words of one allocation and the number of budget cuts."""
     tcont, dbru, ploamu, grant_size, last = allocation
@@ -209,8 +222,9 @@ def generate(rng, depth):
         onu_id = rng.randrange(BROADCAST)
         ind = rng.randrange(1 << 9)
         dying_gasp = int(rng.random() < 0.2)
-        line_reset = group > 0 and rng.random() < 0.12
-        out += [int(onu_id_valid), onu_id, ind, dying_gasp, int(line_reset)]
+        rate_group = group == GROUPS - 1
+        line_reset = group > 0 and not rate_group and rng.random() < 0.12
+        out += [int(onu_id_valid), onu_id, ind, dying_gasp, int(line_reset), int(rate_group)]
         default = [rng.randrange(1 << 32) for _ in range(12)]
         out += default
         pushes = rng.randint(0, depth - len(fifo))
@@ -221,11 +235,11 @@ def generate(rng, depth):
             message = [rng.randrange(1 << 32) for _ in range(12)]
             fifo.append(message)
             out += message
-        grants = rng.randint(1, 6)
+        grants = 1 if rate_group else rng.randint(1, 6)
         out.append(grants)
         events = [0, 0, 0, 0]
         for _ in range(grants):
-            issued = rng.random() < 0.7
+            issued = rate_group or rng.random() < 0.7
             verdict = ISSUED if issued else rng.choice(REJECTIONS)
             outcome = rng.choice([SENT] * 6 + [UNDERRUN, ABANDONED])
             mismatch = int(outcome == UNDERRUN and rng.random() < 0.5)
@@ -235,6 +249,9 @@ def generate(rng, depth):
             for index in range(count):
                 allocations.append((rng.randrange(32), int(rng.random() < 0.5), int(rng.random() < 0.4),
                                     grant_size_of(rng), int(index == count - 1)))
+            if rate_group:
+                count = 1
+                allocations = [(rng.randrange(32), 0, 0, RATE_WORDS, 1)]
             out.append(count)
             for allocation in allocations:
                 out += list(allocation)
@@ -257,6 +274,8 @@ def generate(rng, depth):
                 occupancy = rng.randrange(1 << 24)
                 budget = (allocation[3] - int(allocation[1] and allocation[3] > 0)) * 4
                 fragments = random_fragments(rng, budget)
+                if rate_group:
+                    fragments = tiny_fragments(rng, budget)
                 budget, words, cuts = encapsulate(allocation, occupancy, fragments)
                 events[3] += cuts
                 packet += words

@@ -168,6 +168,9 @@ module tb_xgtc_us #(
   logic                   answer_active;
   logic                   source_free;
   logic                   line_reset;
+  logic                   rate_group;
+  longint                 rate_start;
+  real                    rate_words;
   int                     resets;
   int                     total_packets;
   int                     total_dropped;
@@ -232,6 +235,7 @@ module tb_xgtc_us #(
     ind = IND_BITS'(take_word());
     dying_gasp = take_word() != 0;
     line_reset = take_word() != 0;
+    rate_group = take_word() != 0;
     for (int k = 0; k < MESSAGE_WORDS_TB; k++) begin
       ploam_default[MESSAGE_BITS-1-32*k-:32] = take_word();
     end
@@ -504,12 +508,18 @@ module tb_xgtc_us #(
 
   always @(posedge clk) begin
     if (rst_n && m_tvalid && m_tready) begin
+      if (received.size() == 0) begin
+        rate_start = $time;
+      end
       for (int j = 0; j < US_LANES; j++) begin
         if (m_tkeep[US_LANES-1-j]) begin
           received.push_back(m_tdata[US_W-1-32*j-:32]);
         end else if (!m_tlast) begin
           fail("a beat other than the last keeps fewer than all lanes");
         end
+      end
+      if (m_tlast && rate_group) begin
+        rate_words = real'(received.size()) * 10.0 / real'($time - rate_start + 10);
       end
       if (m_tlast) begin
         int length;
@@ -586,6 +596,8 @@ module tb_xgtc_us #(
     total_default = 0;
     min_request_latency = 1 << 30;
     min_packet_latency = 1 << 30;
+    rate_words = 0.0;
+    rate_start = 0;
     ready_mode = 0;
     source_gap = 0;
     verdict_gap = 0;
@@ -634,6 +646,11 @@ module tb_xgtc_us #(
       seen_mismatch = 0;
       seen_built = 0;
       read_group(group);
+      if (rate_group) begin
+        ready_mode  = 0;
+        source_gap  = 0;
+        latency_max = 1;
+      end
       packets_wanted = expected_lengths.size();
       start = cycle;
       reset_at = start + $urandom_range(10, 4000);
@@ -714,6 +731,11 @@ module tb_xgtc_us #(
     $display(
         "shortest latency: %0d edges from an ISSUED verdict to its first request, %0d from a first answer beat to the packet's first beat",
         min_request_latency, min_packet_latency);
+    // the line rate is W bits a cycle in XGS-PON, W / 32 words
+    $display("sustained rate of back-to-back 1- to 8-byte SDUs: %0.2f words a cycle", rate_words);
+    if (rate_words <= real'(WIDTH / 32)) begin
+      fail("back-to-back small SDUs do not reach the line rate");
+    end
     if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0) begin
       fail("the vectors left a case unexercised");
     end
