@@ -18,7 +18,8 @@ flat list of 32-bit words:
            A, then per allocation: T-CONT, DBRu, PLOAMu, GrantSize, last
            issued only: per allocation the request (T-CONT, budget), the
              occupancy, F, and per fragment: Port-ID, length, SDU end,
-             then the bytes in ceil(length / 4) words, first byte high
+             bytes sent (fewer than the length for a source that ends a
+             fragment early), then those bytes in words, first byte high
            issued only: packet words N, then the N words
          expected events: lists dropped, PLOAMs sent from the FIFO,
          default PLOAMs sent, budget cuts
@@ -124,10 +125,11 @@ def random_fragments(rng, budget):
     fragments = []
     left = budget
 
-    def add(length, end=True):
+    def add(length, end=True, short=False):
         nonlocal left
+        sent = rng.randrange(length) if short and length > 0 else length
         fragments.append((rng.choice([0x0001, 0x1234, 0xFFFE, rng.randrange(1 << 16)]), length,
-                          end, bytes(rng.randrange(256) for _ in range(length))))
+                          end, bytes(rng.randrange(256) for _ in range(sent))))
         left -= 8 + padded(length)
 
     if mode == "empty":
@@ -139,7 +141,7 @@ def random_fragments(rng, budget):
     if mode == "typical" or mode == "zero":
         while left >= 12 and rng.random() > 0.2:
             length = rng.randint(0 if mode == "zero" else 1, min(left - 8, 1500))
-            add(length, rng.random() < 0.7)
+            add(length, rng.random() < 0.7, rng.random() < 0.1)
         return fragments
     # edges: the last fragment fills the budget exactly, leaves 4 or 8 bytes,
     # or is larger than the allocation
@@ -179,7 +181,9 @@ def encapsulate(allocation, occupancy, fragments):
     words = [(occupancy << 8) | crc8(occupancy)] if dbru_sent else []
     left = budget
     cuts = 0
-    for port, length, end, data in fragments:
+    for port, length, end, sent in fragments:
+        # a fragment ended early by its source is completed with zeros
+        data = sent + bytes(length - len(sent))
         if 8 + padded(length) <= left:
             words += xgem_header(length, port, int(end)) + byte_words(data)
             left -= 8 + padded(length)
@@ -281,7 +285,7 @@ def generate(rng, depth):
                 packet += words
                 out += [allocation[0], budget, occupancy, len(fragments)]
                 for port, length, end, data in fragments:
-                    out += [port, length, int(end)] + byte_words(data)
+                    out += [port, length, int(end), len(data)] + byte_words(data)
             bip = 0
             for word in packet:
                 bip ^= word

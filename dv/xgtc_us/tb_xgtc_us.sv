@@ -293,25 +293,27 @@ module tb_xgtc_us #(
           for (int f = 0; f < fragments; f++) begin
             hbl_sdu_frag_t frag;
             int length;
+            int sent;
             int beats;
             logic [7:0] bytes[$];
             frag.port_id = PORT_ID_BITS'(take_word());
             length = int'(take_word());
             frag.length = PLI_BITS'(length);
             frag.sdu_end = take_word() != 0;
+            sent = int'(take_word());
             bytes = {};
-            for (int k = 0; k < (length + 3) / 4; k++) begin
+            for (int k = 0; k < (sent + 3) / 4; k++) begin
               word = take_word();
               for (int b = 0; b < 4; b++) begin
                 bytes.push_back(word[31-8*b-:8]);
               end
             end
-            beats = (length == 0) ? 1 : (length + BEAT_BYTES - 1) / BEAT_BYTES;
+            beats = (sent == 0) ? 1 : (sent + BEAT_BYTES - 1) / BEAT_BYTES;
             for (int n = 0; n < beats; n++) begin
               beat = '0;
               for (int b = 0; b < BEAT_BYTES; b++) begin
                 int index = n * BEAT_BYTES + b;
-                if (index < length) begin
+                if (index < sent) begin
                   beat.data[US_W-1-8*b-:8]  = bytes[index];
                   beat.keep[BEAT_BYTES-1-b] = 1'b1;
                 end else begin
