@@ -497,15 +497,45 @@ module hbl_xgtc_us_framer #(
   end
 
 `ifndef SYNTHESIS
-  // words of the packet being built, for the length check
-  logic [GRANT_SIZE_BITS+8:0] packet_words_q;
+  // descriptor length of each issued list, 1 + 12 (PLOAMu) + sum of GrantSize + 1,
+  // and the words of the packet being sent
+  typedef logic [GRANT_SIZE_BITS+8:0] length_t;
+
+  length_t                  list_words_q;
+  length_t                  list_words;
+  length_t                  expected_q     [BURST_DEPTH];
+  logic    [BURST_BITS-1:0] expected_wr_q;
+  logic    [BURST_BITS-1:0] expected_rd_q;
+  length_t                  packet_words_q;
+  length_t                  packet_words;
+  logic                     alloc_taken;
+
+  assign alloc_taken = xgem_alloc_valid && xgem_alloc_ready;
+  assign list_words = (list_first_q ? length_t'(alloc_head.ploamu ? 14 : 2) : list_words_q) +
+      length_t'(alloc_head.grant_size);
+  assign packet_words = packet_words_q + length_t'($countones(m_tkeep));
+
+  always_ff @(posedge clk) begin
+    if (alloc_taken && alloc_head.last) begin
+      expected_q[expected_wr_q] <= list_words;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      list_words_q   <= '0;
+      expected_wr_q  <= '0;
+      expected_rd_q  <= '0;
       packet_words_q <= '0;
-    end else if (skid_pop) begin
-      packet_words_q <= m_tlast ? '0 :
-          packet_words_q + ($bits(packet_words_q))'($countones(m_tkeep));
+    end else begin
+      if (alloc_taken) begin
+        list_words_q <= list_words;
+      end
+      expected_wr_q <= expected_wr_q + BURST_BITS'(alloc_taken && alloc_head.last);
+      expected_rd_q <= expected_rd_q + BURST_BITS'(skid_pop && m_tlast);
+      if (skid_pop) begin
+        packet_words_q <= m_tlast ? '0 : packet_words;
+      end
     end
   end
 
@@ -541,14 +571,10 @@ module hbl_xgtc_us_framer #(
   ))
   else $error("payload beat changed while waiting");
 
-  ap_packet_nonempty :
+  ap_packet_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_pop && m_tlast |-> packet_words_q + ($bits(
-      packet_words_q
-  ))'($countones(
-      m_tkeep
-  )) >= 2)
-  else $error("a packet shorter than its header and trailer");
+      skid_pop && m_tlast |-> packet_words == expected_q[expected_rd_q])
+  else $error("a packet differs from its descriptor's length");
 
   ap_ploam_order :
   assert property (@(posedge clk) disable iff (!rst_n) ploam_pop |-> build_q == B_PLOAM)
