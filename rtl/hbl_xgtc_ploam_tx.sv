@@ -83,7 +83,15 @@ module hbl_xgtc_ploam_tx #(
     end
   end
 
-  assign head = from_fifo_q ? slot_q[read_slot_q] : default_message;
+  // read through constant indices, as the depth need not be a power of two
+  always_comb begin
+    head = default_message;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (from_fifo_q && read_slot_q == SLOT_BITS'(i)) begin
+        head = slot_q[i];
+      end
+    end
+  end
 
   // events
 

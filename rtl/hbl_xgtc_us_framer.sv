@@ -139,7 +139,15 @@ module hbl_xgtc_us_framer #(
   end
 
   assign verdict_valid = (verdict_count_q != '0);
-  assign verdict_head  = verdict_q[verdict_rd_q];
+  // read through constant indices, as the depth need not be a power of two
+  always_comb begin
+    verdict_head = 1'b0;
+    for (int i = 0; i < VERDICT_DEPTH; i++) begin
+      if (verdict_rd_q == VERDICT_BITS'(i)) begin
+        verdict_head = verdict_q[i];
+      end
+    end
+  end
 
   // list walk: drop a rejected list, pass an issued one to encapsulation
 
@@ -305,8 +313,12 @@ module hbl_xgtc_us_framer #(
       end
       B_PLOAM: begin
         pack_valid = 1'b1;
-        for (int j = 0; j < BUNDLE_WORDS; j++) begin
-          pack_words[j] = ploam_head[MESSAGE_BITS-1-US_WORD_BITS*(BUNDLE_WORDS*int'(step_q)+j)-:US_WORD_BITS];
+        for (int step = 0; step < PLOAM_STEPS; step++) begin
+          for (int j = 0; j < BUNDLE_WORDS; j++) begin
+            if (step_q == STEP_BITS'(step)) begin
+              pack_words[j] = ploam_head[MESSAGE_BITS-1-US_WORD_BITS*(BUNDLE_WORDS*step+j)-:US_WORD_BITS];
+            end
+          end
         end
         pack_count = BUNDLE_BITS'(BUNDLE_WORDS);
       end
