@@ -69,6 +69,8 @@ module hbl_xgem_tx #(
     logic [US_W/8-1:0] keep;
     logic              last;
     sdu_tuser_t        user;
+    frame_words_t      frag_words;
+    budget_t           frag_bytes;
   } beat_t;
 
   typedef enum logic [1:0] {
@@ -180,13 +182,20 @@ module hbl_xgem_tx #(
   assign beat_valid = (beat_count_q != '0);
   assign beat = beat_q[beat_rd_q];
 
+  // a fragment's padded size is taken on the way in, off the budget check's path
+  frame_words_t in_frag_words;
+
+  assign in_frag_words = padded_words(s_sdu_tuser.frag.length);
+
   always_ff @(posedge clk) begin
     if (beat_push) begin
       beat_q[beat_wr_q] <= '{
           data: s_sdu_tdata,
           keep: s_sdu_tkeep,
           last: s_sdu_tlast,
-          user: s_sdu_tuser
+          user: s_sdu_tuser,
+          frag_words: in_frag_words,
+          frag_bytes: HEADER_BYTES + budget_t'({in_frag_words, 2'b00})
       };
     end
   end
@@ -247,8 +256,8 @@ module hbl_xgem_tx #(
   budget_t                         cut_payload;
 
   assign frag        = beat.user.frag;
-  assign frag_words  = padded_words(frag.length);
-  assign frag_bytes  = HEADER_BYTES + budget_t'({frag_words, 2'b00});
+  assign frag_words  = beat.frag_words;
+  assign frag_bytes  = beat.frag_bytes;
   assign frag_fits   = (frag_bytes <= remaining_q);
   assign cut_payload = remaining_q - HEADER_BYTES;
 

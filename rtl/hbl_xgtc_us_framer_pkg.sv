@@ -22,8 +22,8 @@ package hbl_xgtc_us_framer_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
-  // BCH(63,51) check bits of a field, field times x^12 modulo g(x)
-  function automatic logic [CHECK_BITS-1:0] bch_check(logic [LONG_FIELD_BITS-1:0] field);
+  // BCH(63,51) check bits of a field, field times x^12 modulo g(x), by shifting
+  function automatic logic [CHECK_BITS-1:0] bch_divide(logic [LONG_FIELD_BITS-1:0] field);
     logic [CHECK_BITS-1:0] remainder;
     logic feedback;
     remainder = '0;
@@ -32,6 +32,33 @@ package hbl_xgtc_us_framer_pkg;
       remainder = {remainder[CHECK_BITS-2:0], 1'b0} ^ (feedback ? BCH_POLY : '0);
     end
     return remainder;
+  endfunction
+
+  // run at elaboration only: the field bits that each check bit sums
+  /* verilator coverage_off */
+  function automatic logic [CHECK_BITS-1:0][LONG_FIELD_BITS-1:0] bch_masks();
+    logic [CHECK_BITS-1:0][LONG_FIELD_BITS-1:0] masks;
+    logic [CHECK_BITS-1:0] column;
+    masks = '0;
+    for (int i = 0; i < LONG_FIELD_BITS; i++) begin
+      column = bch_divide(LONG_FIELD_BITS'(1) << i);
+      for (int c = 0; c < CHECK_BITS; c++) begin
+        masks[c][i] = column[c];
+      end
+    end
+    return masks;
+  endfunction
+  /* verilator coverage_on */
+
+  localparam logic [CHECK_BITS-1:0][LONG_FIELD_BITS-1:0] BCH_MASKS = bch_masks();
+
+  // each check bit as one XOR tree over its field bits
+  function automatic logic [CHECK_BITS-1:0] bch_check(logic [LONG_FIELD_BITS-1:0] field);
+    logic [CHECK_BITS-1:0] check;
+    for (int c = 0; c < CHECK_BITS; c++) begin
+      check[c] = ^(field & BCH_MASKS[c]);
+    end
+    return check;
   endfunction
 
   // a 64-bit structure: field, check bits and the even-weight parity bit
