@@ -508,6 +508,25 @@ module hbl_xgem_tx #(
   ap_pending_room :
   assert property (@(posedge clk) disable iff (!rst_n) pending_count_q <= AHEAD_COUNT_BITS'(AHEAD))
   else $error("more requests outstanding than the window");
+
+  ap_pending_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pending_count_q == '0 || pending_count_q == AHEAD_COUNT_BITS'(AHEAD)) |->
+      pending_wr_q == pending_rd_q)
+  else $error("request window pointers disagree with the count");
+
+  ap_close_pops_request :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_pop |-> pending_count_q != '0)
+  else $error("an allocation closed with no request outstanding");
+
+  ap_source_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_sdu_tvalid && !s_sdu_tready |=> s_sdu_tvalid && $stable(
+      s_sdu_tdata
+  ) && $stable(
+      s_sdu_tlast
+  ))
+  else $error("SDU source beat changed while waiting");
 `endif
 
 endmodule
