@@ -115,7 +115,7 @@ module hbl_xgem_tx #(
           last: alloc.last
       };
 
-  // one request every two cycles at most, so that no path runs from the source's ready to the queue's pop
+  // at most one request every two cycles, which keeps the source's ready off the pop path
   assign alloc_ready = !req_valid_q && (pending_count_q != AHEAD_COUNT_BITS'(AHEAD));
   assign pending_push = alloc_valid && alloc_ready;
 
