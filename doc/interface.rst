@@ -1719,10 +1719,10 @@ sublayer will turn this ONU's allocations into the PHY's grant descriptors
 and build the XGTC burst of every issued grant. ``hbl_onu_phy`` keeps its own
 ports and can still be used alone.
 
-The bandwidth map unit is built but not yet connected, because the PHY's
-grant descriptor does not yet carry the start-reference bit that its grants
-need. The upstream framer, the PLOAMu transmit FIFO and XGEM transmit are not
-yet built, and their behaviour is specified when they are. Until then ``hbl_xgtc`` passes no grant to the PHY, sends no payload,
+The bandwidth map unit, the upstream framer, XGEM transmit and the PLOAMu
+transmit FIFO are built and specified below but not yet connected, because
+the PHY's grant descriptor does not yet carry the start-reference bit that
+the bandwidth map's grants need. Until then ``hbl_xgtc`` passes no grant to the PHY, sends no payload,
 holds ``sdu_req_valid`` and ``s_sdu_tready`` at 0 and ignores
 ``dying_gasp``. Their registers exist and hold what software writes.
 
@@ -2853,6 +2853,217 @@ A line reset empties the allocation queue and the descriptor FIFO, closes
 the open burst without a descriptor, sets the delay generator to 1 and the
 tag count to 0. Descriptors not yet taken and allocations not yet popped are
 lost.
+
+Upstream framer
+~~~~~~~~~~~~~~~
+
+The upstream framer builds the payload packet of every burst that the PHY
+issues. It pairs the PHY's verdicts, which come in grant order, with the
+allocation lists that the bandwidth map queued for the same grants. The list
+of a rejected grant is dropped. For an issued grant the framer asks the SDU
+source for the data of each allocation and builds the packet: the upstream
+XGTC header, the PLOAMu when the burst's first allocation asks for one, then
+per allocation the DBRu and the XGEM frames, and the BIP-32 trailer. The
+packet leaves on the PHY's payload stream, delimited by TLAST, and is always
+exactly the grant descriptor's length of 1 + 12 (with PLOAMu) + the sum of
+GrantSize + 1 words. Byte and bit order are those of the line format. Every
+field of the packet is a whole number of 4-byte words.
+
+Packet layout
+^^^^^^^^^^^^^
+
+.. list-table:: Packet of an issued grant, in order
+   :header-rows: 1
+
+   * - Part
+     - Words
+     - Content
+   * - header
+     - 1
+     - ONU-ID 10, Ind 9, HEC 13
+   * - PLOAMu
+     - 12 or 0
+     - present when the first allocation of the burst has the PLOAMu flag
+   * - DBRu
+     - 1 or 0
+     - per allocation with the DBRu flag and a GrantSize of at least 1:
+       BufOcc 24, CRC-8 8
+   * - XGEM frames
+     - rest of GrantSize
+     - per allocation: the source's fragments, then idle frames, then zeros
+   * - trailer
+     - 1
+     - BIP-32, the XOR of every earlier word of the packet
+
+The header's ONU-ID is the assigned ONU-ID, or 0x3FF while none is assigned.
+Ind bit 8 (PLOAM queue status) is 1 when the PLOAM transmit FIFO holds a
+message beyond the one that this burst sends. Bits 7 to 1 are
+``IND.reserved``, and bit 0 is ``IND.dying_gasp`` ORed with the
+``dying_gasp`` input. The HEC is the HLend's code, the BCH(63,51) code with
+parity shortened to 32 bits.
+
+The DBRu carries the occupancy that the source gave in its answer, in 4-byte
+words, sent as given. The CRC-8 is the remainder of the 24 BufOcc bits,
+followed by eight zero bits, divided by x^8 + x^2 + x + 1, with no preset and
+no final inversion.
+
+Each XGEM frame is its 8-byte header (PLI, key index 0, Port-ID, options 0,
+LF, HEC) and its payload padded with zeros to a whole word. A fragment's
+Port-ID, length (the PLI) and LF (the SDU-end bit) come from its descriptor.
+An allocation's words after the source's fragments are filled with idle
+frames (Port-ID 0xFFFF, LF 1, zero payload) of PLI at most 16,383, and a
+remainder of 4 bytes, which can hold no header, is sent as zeros.
+
+SDU source interface
+^^^^^^^^^^^^^^^^^^^^
+
+The framer sends the source one request for each allocation of each issued
+grant, in grant and allocation order, and never for a rejected grant. A
+request carries the allocation's T-CONT index and its XGEM byte budget,
+4 x (GrantSize - 1) with the DBRu and 4 x GrantSize without it. Requests go
+out as the verdicts arrive, up to 8 allocations ahead of the one being built
+and at most one every two cycles, so the source's latency is paid once per
+burst.
+
+.. list-table:: SDU source ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sdu_req_valid``, ``sdu_req_ready``
+     - out, in
+     - 1, 1
+     - request handshake; a request is held until taken
+   * - ``sdu_req``
+     - out
+     - struct
+     - ``tcont`` (T-CONT index) and ``budget`` (bytes)
+   * - ``s_sdu_tvalid``, ``s_sdu_tready``
+     - in, out
+     - 1, 1
+     - answer stream handshake
+   * - ``s_sdu_tdata``
+     - in
+     - 2W
+     - fragment bytes, first byte in bits 2W-1 to 2W-8
+   * - ``s_sdu_tkeep``
+     - in
+     - 2W/8
+     - one bit for each byte, bit 2W/8-1 for the first
+   * - ``s_sdu_tlast``
+     - in
+     - 1
+     - last beat of an allocation's answer
+   * - ``s_sdu_tuser``
+     - in
+     - struct
+     - ``occupancy`` and ``occ`` on the first beat of an answer,
+       ``frag_start`` and ``frag`` (Port-ID, length, SDU end) on the first
+       beat of a fragment
+
+The source answers the requests in order. Each answer is one occupancy beat,
+whose data and TKEEP are ignored, then zero or more fragments, and TLAST on
+its final beat. A fragment starts on a new beat and takes
+max(1, ceil(length / (2W/8))) beats. Its bytes are placed from the first byte
+of each beat, and TKEEP marks them. A byte outside TKEEP is sent as zero.
+
+The fragments of an answer must fit the budget: the sum, over its fragments,
+of 8 plus the length rounded up to a multiple of 4 is at most the budget. A
+fragment that breaks the budget is cut. When at least 8 bytes of the budget
+are left, the framer sends its header with PLI equal to the bytes left minus
+8 and LF 0, and the bytes that fit. The rest of the answer is taken and
+dropped, and the cut raises ``budget_cut``. A fragment whose answer ends
+before its length is complete is completed with zero bytes, and beats beyond
+a fragment's length are dropped. No byte of a dropped fragment is sent.
+
+Let S be the source latency, the number of cycles from the edge at which a
+request is taken to the edge at which the first beat of its answer is
+offered, with every later beat of the answer offered without a gap. The
+framer adds 3 cycles from the ISSUED verdict on ``grant_rsp`` to the first
+request of the grant, with ``sdu_req_ready`` high, and at most 5 cycles from
+the edge at which a beat is taken to the edge at which the payload beat that
+completes with its words is offered. The testbench measured 3 and 4 cycles at
+W = 32, and 3 and 5 at W = 64, as the shortest over its packets. Each
+allocation also spends one cycle on its occupancy beat and one on closing,
+and the request of an allocation waits until the allocation 8 places ahead
+of it has been built. The framer's words therefore reach the PHY at most
+D = 8 + 2A + S x ceil(A / 8) cycles after the verdict, where A is the number
+of allocations in the burst.
+
+After that, the framer takes one source beat and offers one payload beat of
+2W/32 words in each cycle that its input and output allow. A fragment's
+first beat gives its 2-word header as well. At the smallest SDU, one byte, a
+12-byte XGEM frame comes from each source beat, which is 8 bytes per cycle at
+W = 32 (limited by the payload stream) and 12 bytes per cycle at W = 64.
+Both are above the upstream line rate, 4 and 8 bytes per cycle in XGS-PON.
+Over an allocation of 3,000 words of 1- to 8-byte SDUs, with neither the
+source nor the PHY stalling, the testbench measured 2.00 words per cycle at
+W = 32 and 3.51 at W = 64.
+
+The PHY never underruns a packet that is ready at its ISSUED verdict and is
+then delivered at the rate that the payload stream section states. The
+framer's packet comes up to D cycles later, and each gap in the source's
+answers adds one cycle to D. A source that answers every request within S
+cycles therefore never causes an UNDERRUN when ``ISSUE_LEAD`` is at least
+4,096 + D x b upstream bits, where b is the number of upstream bits per line
+cycle (8 and 16 for XG-PON at W = 32 and 64, 32 and 64 for XGS-PON). With
+S = 40 and a burst of one allocation, this is 5,696 bits in XGS-PON at
+W = 32 and 7,296 bits at W = 64, so the reset value of 8,192 is enough. A
+burst of 64 allocations at S = 40 needs 18,688 and 33,280 bits. No
+top-level test has checked these figures yet.
+
+Line reset and flush
+^^^^^^^^^^^^^^^^^^^^
+
+A line reset clears the verdicts, the requests and the answers in flight.
+While the line domain is in reset, ``sdu_req_valid`` and ``s_sdu_tready``
+are 0. The source must drop every request it has taken and every answer beat
+it has not delivered when the line domain enters reset, and take the first
+request after it as a new start. The PLOAM transmit FIFO is emptied.
+
+A flush of the PHY does not reach the source. A grant flushed before its
+verdict gets the FLUSHED verdict, its list is dropped and no request is made
+for it. The packet of a grant issued before the flush is built in full and
+consumed by the PHY, which answers ABANDONED, so every request in flight is
+answered and its bytes are lost.
+
+PLOAMu
+^^^^^^
+
+Software stages a message in ``PLOAM_TX_DATA`` and commits it whole with
+``PLOAM_TX_CTRL.send``. The transmit FIFO holds ``ploam_tx_depth`` messages.
+When a packet's header is built for a burst whose first allocation has the
+PLOAMu flag, the FIFO's head message is chosen, or the default message while
+the FIFO is empty. The choice holds for the whole message, so a message
+committed meanwhile waits for the next PLOAMu. A message from the FIFO is
+removed when its last word enters the packet. It is sent once, whatever the
+burst's outcome. A rejected grant takes no message, so its PLOAMu stays
+queued. ``PLOAM_TX_STATUS.count`` reads the messages waiting.
+
+Events
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raised when
+   * - ``list_dropped``
+     - the allocation list of a rejected or flushed grant has been dropped
+   * - ``packet_built``
+     - the last beat of a packet is taken by the PHY
+   * - ``burst_sent``, ``burst_underrun``, ``burst_abandoned``
+     - the PHY gives that outcome for a burst
+   * - ``length_mismatch``
+     - an outcome has ``length_mismatch`` set
+   * - ``budget_cut``
+     - a fragment breaks its allocation's budget
+   * - ``ploam_sent``
+     - a message from the transmit FIFO is sent
+   * - ``ploam_default_sent``
+     - the default message is sent
 
 Errors and mode changes
 ~~~~~~~~~~~~~~~~~~~~~~~
