@@ -1851,7 +1851,7 @@ same name, except that ``paddr`` has 13 bits.
      - out
      - 1
      - line
-     - SDU source request valid (held at 0, not yet built)
+     - SDU source request valid (held at 0, not yet connected)
    * - ``sdu_req_ready``
      - in
      - 1
@@ -1871,7 +1871,7 @@ same name, except that ``paddr`` has 13 bits.
      - out
      - 1
      - line
-     - SDU stream ready (held at 0, not yet built)
+     - SDU stream ready (held at 0, not yet connected)
    * - ``s_sdu_tdata``
      - in
      - 2W
@@ -3424,7 +3424,7 @@ of ``PLOAM_TX_CTRL.default`` copies it whole into the default message, which
 is sent at a PLOAMu grant while the FIFO is empty. Both bits in one write do
 both. A send while the FIFO holds ``ploam_tx_depth`` messages is refused and
 raises PLOAM_TX_REFUSED. The transmit FIFO belongs to the upstream framer,
-which is not yet built, so for now ``PLOAM_TX_STATUS`` reads 0 and a staged
+which is not yet connected, so for now ``PLOAM_TX_STATUS`` reads 0 and a staged
 message goes nowhere.
 
 Tables
