@@ -121,6 +121,8 @@ class LineStream {
   explicit LineStream(uint64_t seed) : rng_(seed) {}
   void add_noise(uint64_t bits);
   const TxFrame& add_frame(const FrameSpec& spec);
+  // the same with a given payload (kPayloadBytes), which draws no random numbers
+  const TxFrame& add_frame(const FrameSpec& spec, const std::vector<uint8_t>& payload);
   // frames with consecutive SFCs and random symbol errors
   void add_frames(unsigned count, uint64_t first_sfc, uint64_t ponid, unsigned errors_per_codeword = 0);
   const BitString& bits() const { return bits_; }
@@ -129,6 +131,8 @@ class LineStream {
   std::mt19937_64& rng() { return rng_; }
 
  private:
+  const TxFrame& place_frame(const FrameSpec& spec, std::vector<uint8_t> payload);
+
   BitString bits_;
   std::vector<TxFrame> frames_;
   std::mt19937_64 rng_;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <stdexcept>
+#include <utility>
 
 #include "hbl_model.h"
 
@@ -17,14 +18,24 @@ void LineStream::add_noise(uint64_t bits) {
 }
 
 const TxFrame& LineStream::add_frame(const FrameSpec& spec) {
+  std::vector<uint8_t> payload(kPayloadBytes);
+  for (uint64_t i = 0; i < kPayloadBytes; i += 8) {
+    uint64_t value = rng_();
+    for (uint64_t j = 0; j < 8 && i + j < kPayloadBytes; ++j) payload[i + j] = uint8_t(value >> (8 * j));
+  }
+  return place_frame(spec, std::move(payload));
+}
+
+const TxFrame& LineStream::add_frame(const FrameSpec& spec, const std::vector<uint8_t>& payload) {
+  if (payload.size() != kPayloadBytes) throw std::invalid_argument("frame payload size");
+  return place_frame(spec, payload);
+}
+
+const TxFrame& LineStream::place_frame(const FrameSpec& spec, std::vector<uint8_t> payload) {
   TxFrame frame;
   frame.line_bit = bits_.size();
   frame.spec = spec;
-  frame.payload.resize(kPayloadBytes);
-  for (uint64_t i = 0; i < kPayloadBytes; i += 8) {
-    uint64_t value = rng_();
-    for (uint64_t j = 0; j < 8 && i + j < kPayloadBytes; ++j) frame.payload[i + j] = uint8_t(value >> (8 * j));
-  }
+  frame.payload = std::move(payload);
 
   // psbd
   std::vector<uint8_t> bytes(kFrameBytes);

@@ -269,32 +269,10 @@ XgtcFrameSpec random_frame(std::mt19937_64& rng, const RandomOptions& options) {
 
 const TxFrame& add_xgtc_frame(LineStream& line, const FrameSpec& spec, const std::vector<uint8_t>& xgtc) {
   if (xgtc.size() != kXgtcBytes) throw std::invalid_argument("xgtc: frame size");
-
-  // the data the generator is about to draw, as it draws it
-  std::mt19937_64 probe = line.rng();
-  std::vector<uint8_t> drawn(kPayloadBytes);
-  for (uint64_t i = 0; i < kPayloadBytes; i += 8) {
-    uint64_t value = probe();
-    for (uint64_t j = 0; j < 8 && i + j < kPayloadBytes; ++j) drawn[i + j] = uint8_t(value >> (8 * j));
-  }
-
-  FrameSpec full = spec;
-  full.errors.clear();
-  for (unsigned cw = 0; cw < kCodewords; ++cw) {
-    uint8_t wanted[kRsN], random[kRsN];
-    std::copy_n(&xgtc[uint64_t(cw) * kRsK], kRsK, wanted);
-    std::copy_n(&drawn[uint64_t(cw) * kRsK], kRsK, random);
-    rs_encode(wanted, wanted + kRsK);
-    rs_encode(random, random + kRsK);
-    for (unsigned i = 0; i < kRsN; ++i) {
-      if (wanted[i] != random[i]) full.errors.push_back({cw, i, uint8_t(wanted[i] ^ random[i])});
-    }
-  }
-  full.errors.insert(full.errors.end(), spec.errors.begin(), spec.errors.end());
-
-  const TxFrame& frame = line.add_frame(full);
-  if (frame.payload != drawn) throw std::logic_error("xgtc: the PHY generator drew other data than expected");
-  return frame;
+  // skip the random data a PHY frame would take, so that later draws from
+  // the line stay where they were
+  line.rng().discard(kPayloadBytes / 8);
+  return line.add_frame(spec, xgtc);
 }
 
 // what the PHY delivers

@@ -131,10 +131,9 @@ struct RandomOptions {
 
 XgtcFrameSpec random_frame(std::mt19937_64& rng, const RandomOptions& options);
 
-// The XGTC frame as the data of the 627 codewords of one PHY frame. The PHY
-// generator fills its frames with random data, so the difference is sent as
-// symbol errors in every codeword, ahead of the errors of `spec`, which act
-// on the frame as line errors would.
+// The XGTC frame as the data of the 627 codewords of one PHY frame. The
+// errors of `spec` act on the frame as line errors would. The line's random
+// numbers advance as for a frame of random data.
 const TxFrame& add_xgtc_frame(LineStream& line, const FrameSpec& spec, const std::vector<uint8_t>& xgtc);
 
 // ONU side: what the PHY delivers
