@@ -45,6 +45,12 @@ void zero_port(T& port) {
 
 uint64_t width_mask() { return HBL_W == 64 ? ~0ULL : ((1ULL << HBL_W) - 1); }
 
+#ifdef HBL_ONU
+constexpr uint32_t kPaddrMask = 0x1FFF;
+#else
+constexpr uint32_t kPaddrMask = 0xFFF;
+#endif
+
 // wide ports are VlWide arrays of 32-bit words, narrow ones plain integers
 template <typename T>
 void put_words(T& port, const std::array<uint32_t, 4>& words, unsigned bits) {
@@ -145,6 +151,9 @@ class HarnessCore {
     if (line_reset) {
       check("line reset outputs", top->m_axis_tvalid == 0 && top->rx_slip == 0,
             "m_axis_tvalid or rx_slip high during line reset");
+#ifdef HBL_ONU
+      check("line reset xgem", top->m_xgem_tvalid == 0, "m_xgem_tvalid high during line reset");
+#endif
       check("line reset upstream", top->tx_data == 0 && top->tx_en == 0 &&
                                        top->grant_req_ready == 0 && top->grant_rsp_valid == 0 &&
                                        top->s_axis_tready == 0 && top->pps == 0,
@@ -207,6 +216,17 @@ class HarnessCore {
     const bool valid = top->m_axis_tvalid;
     const AxiBeat beat = valid ? sample_beat() : AxiBeat{};
     const bool slip = top->rx_slip;
+#ifdef HBL_ONU
+    const bool xgem_valid = top->m_xgem_tvalid;
+    XgemStreamBeat xgem{};
+    if (xgem_valid) {
+      xgem.cycle = line_cycles;
+      xgem.data = static_cast<uint64_t>(top->m_xgem_tdata) & width_mask();
+      xgem.keep = top->m_xgem_tkeep;
+      xgem.last = top->m_xgem_tlast;
+      for (unsigned i = 0; i < 4; ++i) xgem.user[i] = top->m_xgem_tuser[i];
+    }
+#endif
 
     uint64_t data = 0;
     bool signal = false;
@@ -225,6 +245,9 @@ class HarnessCore {
     const uint64_t cycle = line_cycles++;
     if (owner->on_line_cycle) owner->on_line_cycle(cycle, valid ? &beat : nullptr, slip);
     if (owner->on_line_outputs) owner->on_line_outputs(outputs);
+#ifdef HBL_ONU
+    if (xgem_valid && owner->on_xgem_beat) owner->on_xgem_beat(xgem);
+#endif
   }
 
   void line_fall() {
@@ -489,7 +512,7 @@ bool Harness::apb_read(uint32_t addr, uint32_t& data) {
 void Harness::apb_start(bool write, uint32_t addr, uint32_t data, uint8_t strb) {
   HarnessCore& c = *core_;
   if (c.apb_phase != HarnessCore::ApbPhase::kIdle) fatal("apb_start while an access is in flight");
-  c.top->paddr = addr & 0xFFF;
+  c.top->paddr = addr & kPaddrMask;
   c.top->pwrite = write;
   c.top->pwdata = write ? data : static_cast<uint32_t>(random());
   c.top->pstrb = write ? (strb & 0xF) : 0;

@@ -39,6 +39,15 @@ struct AxiBeat {
   bool uncorrectable, truncated, sof;
 };
 
+// a beat of the subsystem's XGEM stream (harness built with HBL_ONU)
+struct XgemStreamBeat {
+  uint64_t cycle;
+  uint64_t data;  // W bits, first byte in bits W-1 to W-8
+  uint32_t keep;  // W/8 bits, bit W/8-1 for the first byte
+  bool last;
+  std::array<uint32_t, 4> user;  // hbl_xgem_tuser_t, 106 bits, bits 31..0 in word 0
+};
+
 // Upstream and time-of-day inputs of one line cycle. Wide values are little
 // endian in 32-bit words: word 0 holds bits 31..0.
 struct LineInputs {
@@ -105,6 +114,9 @@ class Harness {
   // called once per line cycle after the rising edge, with the outputs as
   // sampled at it (a valid/ready transfer took place when both were high)
   std::function<void(const LineOutputs& outputs)> on_line_outputs;
+  // called after the rising edge when m_xgem_tvalid was 1 at it (subsystem
+  // harness only)
+  std::function<void(const XgemStreamBeat& beat)> on_xgem_beat;
 
   // With the line clock stopped, run_line_cycles(n) still advances time by n
   // line periods.

@@ -16,7 +16,12 @@ PLUSARGS ?=
 TRACE ?= 0
 BUILD_JOBS ?= 2
 TOP_BUILD_ROOT ?= $(abspath $(REPO)/../build/top)
-TOP_FILES ?= $(TOP_DIR)/files.f
+# a build named onu_BUILD wraps the subsystem top hbl_onu instead of the PHY
+ONU_TB := $(filter onu_%,$(BUILD))
+CFG_BUILD := $(patsubst onu_%,%,$(BUILD))
+TB_MODULE := $(if $(ONU_TB),tb_onu,tb_top)
+TB_DIR := $(if $(ONU_TB),$(REPO)/dv/onu,$(TOP_DIR))
+TOP_FILES ?= $(TB_DIR)/files.f
 
 # shipped builds and the parameter-range configurations, with their index in
 # hbl_pkg::build_cfg() and the fields of their configuration struct: mode
@@ -29,16 +34,16 @@ BUILD_CFG_xgspon_w64 := 1 64 32 4 4 4
 BUILD_CFG_range_min := 0 32 4 0 2 0
 BUILD_CFG_range_max := 1 64 64 4 8 4
 BUILDS := $(foreach pair,$(BUILD_INDEX),$(word 1,$(subst :, ,$(pair))))
-ifeq ($(filter $(BUILD),$(BUILDS)),)
-$(error BUILD must be one of: $(BUILDS))
+ifeq ($(filter $(CFG_BUILD),$(BUILDS)),)
+$(error BUILD must be one of: $(BUILDS), or one of them after onu_)
 endif
-BUILD_NUMBER := $(patsubst $(BUILD):%,%,$(filter $(BUILD):%,$(BUILD_INDEX)))
+BUILD_NUMBER := $(patsubst $(CFG_BUILD):%,%,$(filter $(CFG_BUILD):%,$(BUILD_INDEX)))
 
-HBL_XGS := $(word 1,$(BUILD_CFG_$(BUILD)))
-HBL_W := $(word 2,$(BUILD_CFG_$(BUILD)))
-HBL_CFG_DEFINES := -DHBL_MAX_GRANTS=$(word 3,$(BUILD_CFG_$(BUILD))) \
-	-DHBL_MAX_EQD_FRAMES=$(word 4,$(BUILD_CFG_$(BUILD))) -DHBL_PROFILES=$(word 5,$(BUILD_CFG_$(BUILD))) \
-	-DHBL_MAX_PSYNC_DIST=$(word 6,$(BUILD_CFG_$(BUILD)))
+HBL_XGS := $(word 1,$(BUILD_CFG_$(CFG_BUILD)))
+HBL_W := $(word 2,$(BUILD_CFG_$(CFG_BUILD)))
+HBL_CFG_DEFINES := -DHBL_MAX_GRANTS=$(word 3,$(BUILD_CFG_$(CFG_BUILD))) \
+	-DHBL_MAX_EQD_FRAMES=$(word 4,$(BUILD_CFG_$(CFG_BUILD))) -DHBL_PROFILES=$(word 5,$(BUILD_CFG_$(CFG_BUILD))) \
+	-DHBL_MAX_PSYNC_DIST=$(word 6,$(BUILD_CFG_$(CFG_BUILD)))
 
 # the command that verilates and builds a C++ harness, per simulator; others
 # come from the tool include
@@ -51,24 +56,28 @@ FILE_LIST := $(OBJ_DIR)/files.f
 LOG_TAG := $(shell printf '%s' '$(strip $(PLUSARGS))' | tr -c 'A-Za-z0-9' '_')
 LOG := $(OBJ_DIR)/$(TEST)_$(SEED)$(if $(LOG_TAG),_$(LOG_TAG)).log
 
-SV_SRCS := $(shell grep -v '^\s*//' $(TOP_FILES) | grep -v 'tb_top[_.]') dv/top/tb_top.sv
+SV_SRCS := $(shell grep -v '^\s*//' $(TOP_FILES) | grep -v '$(TB_MODULE)[_.]') $(TB_DIR:$(REPO)/%=%)/$(TB_MODULE).sv
 SV_PATHS := $(foreach f,$(SV_SRCS),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
 
 # model sources that carry no main() of their own
 MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev/null 2>/dev/null | grep -v '^/dev/null')
-CPP_SRCS := $(wildcard $(TOP_DIR)/*.cpp) $(MODEL_SRCS)
-CPP_HDRS := $(wildcard $(TOP_DIR)/*.h $(REPO)/dv/model/*.h $(REPO)/sw/*.h)
+CPP_SRCS := $(if $(ONU_TB),$(wildcard $(TB_DIR)/*.cpp) $(TOP_DIR)/harness.cpp $(TOP_DIR)/cover_points.cpp,\
+  $(wildcard $(TOP_DIR)/*.cpp)) $(MODEL_SRCS)
+CPP_HDRS := $(wildcard $(TB_DIR)/*.h $(TOP_DIR)/*.h $(REPO)/dv/model/*.h $(REPO)/sw/*.h)
 
 # The parameter-range builds run a few short tests each, so they are compiled
 # at -O1, which saves more compile time than their runs lose.
 CXX_OPT_range_min := -O1
 CXX_OPT_range_max := -O1
-CXX_OPT ?= $(or $(CXX_OPT_$(BUILD)),-O2)
+CXX_OPT ?= $(or $(CXX_OPT_$(CFG_BUILD)),-O2)
 CXX_FLAGS := $(if $(filter verilator,$(SIM)),,$(CXX_OPT)) -std=c++17 -DHBL_W=$(HBL_W) -DHBL_XGS=$(HBL_XGS) \
 	-I$(TOP_DIR) -I$(REPO)/dv/model -I$(REPO)/sw
 CXX_FLAGS += $(HBL_CFG_DEFINES)
+CXX_FLAGS += $(if $(ONU_TB),-DHBL_ONU -I$(TB_DIR))
 VERILATE_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
-	--top-module tb_top -GBUILD=$(BUILD_NUMBER) -Wno-fatal -Mdir $(OBJ_DIR) -o Vtb_top
+	--top-module $(TB_MODULE) -GBUILD=$(BUILD_NUMBER) -Wno-fatal -Mdir $(OBJ_DIR) -o Vtb_top
+# the harness drives either top through the same class
+VERILATE_FLAGS += $(if $(ONU_TB),--prefix Vtb_top)
 
 # Verilator's default statement limit leaves the loops of the RS decoder
 # rolled, with a computed index into wide vectors on every step, so the limits
