@@ -297,6 +297,62 @@ and W - 1 bits are delivered again. ``ds_lock_offsets_*`` and the bit-slip
 probes cross that point many times. At a line reset the deserializers return
 to the word boundary of no slip.
 
+Framing sublayer
+----------------
+
+The subsystem tests drive ``hbl_onu`` through the same C++ harness, built
+around the testbench ``dv/onu/tb_onu.sv`` under the build names
+``onu_xgspon_w64`` and ``onu_xgpon_w32``. The testbench ties the SDU source
+ports idle and asserts that the subsystem never requests them. The line
+carries XGTC frames built by the model's OLT side. The PHY model predicts
+what the PHY delivers, and the framing sublayer model (``OnuPredictor``)
+predicts the XGEM stream, the PLOAM receive FIFO, the counters and the
+interrupt status from that delivery.
+
+Every subsystem test checks the following:
+
+* every XGEM frame of an enabled port reaches the stream exactly once, in
+  order, with the predicted payload, TKEEP and TUSER on every beat
+  (``XgemStreamChecker``), and nothing else reaches it;
+* every PLOAM message that the model keeps is read over APB from the receive
+  window in order, all 14 words of it, and no other message is read;
+* after a counter snapshot at the end, all 21 counters and ``IRQ_STATUS``
+  equal the model's.
+
+The Port-ID table and the ONU-ID are written, and the receive FIFO is read,
+in the middle of a frame, so that the model applies them between the same
+two frames as the design. Where a configuration changes, the frame in whose
+middle it is written carries no PLOAM message and only idle XGEM frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``onu_ds_random_*``
+     - random frames (80 at W = 64, 60 at W = 32, and 200 in the long run):
+       up to 40 allocation structures, 4 PLOAM messages and 200 XGEM frames
+       of up to 2,000 bytes, runs of 0- to 4-byte frames, nonzero padding,
+       headers with 1 to 3 flips, uncorrectable codewords in one frame of
+       six, and a bit-error rate of 10^-5; the FIFO is read in every frame
+   * - ``onu_ds_line_rate_*``
+     - three frames of back-to-back XGEM frames of 0 to 4 payload bytes, all
+       of enabled ports, none lost
+   * - ``onu_ds_hec_*``
+     - an HLend with three flips (frame dropped and counted), XGEM headers
+       with two flips in a whole frame, one header with three flips, a
+       header with a correct HEC in an uncorrectable codeword, and a loss of
+       signal inside an XGEM frame of an enabled port, then resync
+   * - ``onu_ploam_*``
+     - PLOAM messages for this ONU, for others and broadcast while the
+       ONU-ID is unassigned, assigned and changed, fifteen messages with no
+       read between them (overflow, ``PLOAM_RX_OVERFLOW``), and messages in
+       an uncorrectable codeword (kept with ``errored``)
+   * - ``onu_phy_targets_*``
+     - ten frames with 16 symbol errors in every codeword, locked at a
+       random bit offset on the second PSync, every frame accepted by the
+       framing sublayer and the PHY's counters equal to the PHY model's
+
 Unit testbenches and proofs
 ---------------------------
 

@@ -1,0 +1,379 @@
+#ifndef HBL_DV_ONU_ONU_BENCH_H
+#define HBL_DV_ONU_ONU_BENCH_H
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "common.h"
+#include "harness.h"
+#include "hbl_model.h"
+#include "hbl_xgtc_regs.h"
+#include "xgtc_model.h"
+
+namespace onu {
+
+using namespace hbl_model;
+using namespace hbl_model::xgtc;
+
+constexpr uint64_t kPonid = 0x3C5A0F1E2D4ull;
+// interval between the predictor's frame collections, in line cycles
+constexpr uint64_t kCollectCycles = 128;
+
+inline uint32_t xgtc_reg(uint32_t offset) { return HBL_XGTC_WINDOW + offset; }
+
+// a field of the 106-bit TUSER, bits `low` up, from 32-bit words
+inline uint64_t user_field(const std::array<uint32_t, 4>& words, unsigned low, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; ++i) {
+    const unsigned bit = low + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+inline XgemUser decode_user(const std::array<uint32_t, 4>& words) {
+  XgemUser user;
+  user.hdr_word = uint32_t(user_field(words, 0, 16));
+  user.sfc = user_field(words, 16, 51);
+  user.errored = user_field(words, 67, 1);
+  user.omci = user_field(words, 68, 1);
+  user.lf = user_field(words, 69, 1);
+  user.options = uint32_t(user_field(words, 70, 18));
+  user.key_index = unsigned(user_field(words, 88, 2));
+  user.port_id = uint32_t(user_field(words, 90, 16));
+  return user;
+}
+
+// The line, the PHY model and the framing sublayer model beside hbl_onu.
+// Delivered frames are predicted as the PHY model finishes them, which can be
+// after the design has sent their XGEM frames, so stream beats wait here
+// until their prediction is in.
+class OnuBench {
+ public:
+  OnuBench(Harness& h, unsigned offset)
+      : h(h),
+        line(h.seed() * 7919 + 1),
+        serdes(line, h.width(), offset, h.seed() * 104729 + 3),
+        phy(h.width()),
+        predictor(OnuConfig()),
+        stream(h.width(), true) {
+    h.rx_source = [this](uint64_t cycle, uint64_t& data, bool& sd) {
+      const RxWord word = serdes.next(cycle);
+      data = word.data;
+      sd = word.sd;
+      phy.push(word);
+      if (cycle % kCollectCycles == 0) collect();
+    };
+    h.on_line_cycle = [this](uint64_t cycle, const AxiBeat*, bool slip) {
+      if (slip) serdes.slip_pulse(cycle);
+    };
+    h.on_xgem_beat = [this](const XgemStreamBeat& beat) { take_beat(beat); };
+    phy.set_keep_codewords(true);
+
+    h.run_line_cycles(8);
+    const uint32_t build = read(xgtc_reg(HBL_XGTC_BUILD_OFFSET));
+    ports = HBL_FIELD_GET(build, HBL_XGTC_BUILD_XGEM_PORTS);
+    ploam_depth = HBL_FIELD_GET(build, HBL_XGTC_BUILD_PLOAM_RX_DEPTH);
+    if (ports == 0 || ploam_depth == 0) h.fatal("onu: BUILD reads " + hex(build));
+    config.ports.assign(ports, PortEntry());
+    config.ploam_depth = ploam_depth;
+    predictor.config() = config;
+
+    const SyncConfig sync;
+    write(HBL_SYNC_CTRL_OFFSET, sync.to_register());
+    write(HBL_LOS_CTRL_OFFSET, sync.los_run & HBL_LOS_CTRL_LOS_RUN_MASK);
+    phy.set_sync_config(sync);
+  }
+
+  ~OnuBench() {
+    h.rx_source = nullptr;
+    h.on_line_cycle = nullptr;
+    h.on_xgem_beat = nullptr;
+  }
+
+  // registers
+
+  uint32_t read(uint32_t address) {
+    uint32_t value = 0;
+    if (h.apb_read(address, value)) h.fail("onu: read of " + hex(address) + " failed");
+    return value;
+  }
+
+  void write(uint32_t address, uint32_t value) {
+    if (h.apb_write(address, value)) h.fail("onu: write of " + hex(address) + " failed");
+  }
+
+  // Writes the ONU-ID and the Port-ID table to the design at once, and to the
+  // model for the frames from `from_sfc` on. The caller makes sure that no
+  // frame between the write and that SFC depends on them.
+  void configure(const OnuConfig& wanted, uint64_t from_sfc) {
+    write(xgtc_reg(HBL_XGTC_ONU_ID_OFFSET), HBL_FIELD_SET(HBL_XGTC_ONU_ID_ONU_ID, wanted.onu_id) |
+                                                HBL_FIELD_SET(HBL_XGTC_ONU_ID_VALID, wanted.onu_id_valid));
+    for (unsigned p = 0; p < ports && p < wanted.ports.size(); ++p) {
+      const PortEntry& entry = wanted.ports[p];
+      const PortEntry& old = config.ports[p];
+      if (entry.valid == old.valid && entry.port_id == old.port_id && entry.omci == old.omci) continue;
+      write(xgtc_reg(HBL_XGTC_PORT_ENTRY_OFFSET(p)), HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_PORT_ID, entry.port_id) |
+                                                         HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_OMCI, entry.omci) |
+                                                         HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_VALID, entry.valid));
+    }
+    config.onu_id = wanted.onu_id;
+    config.onu_id_valid = wanted.onu_id_valid;
+    for (unsigned p = 0; p < ports && p < wanted.ports.size(); ++p) config.ports[p] = wanted.ports[p];
+    pending_configs_[from_sfc] = config;
+  }
+
+  // a configuration with the given Port-IDs enabled in random entries, one
+  // of them the OMCI port
+  OnuConfig random_config(uint32_t onu_id, const std::vector<uint32_t>& port_ids) {
+    OnuConfig wanted = config;
+    wanted.onu_id = onu_id;
+    wanted.onu_id_valid = true;
+    std::vector<unsigned> free;
+    for (unsigned p = 0; p < ports; ++p) free.push_back(p);
+    for (size_t i = 0; i < port_ids.size() && !free.empty(); ++i) {
+      const size_t pick = size_t(h.random_below(free.size()));
+      PortEntry& entry = wanted.ports[free[pick]];
+      free.erase(free.begin() + long(pick));
+      entry.valid = true;
+      entry.port_id = port_ids[i];
+      entry.omci = i == 0;
+    }
+    return wanted;
+  }
+
+  // stimulus
+
+  // one PHY frame carrying `frame`, with more symbol errors than the code
+  // corrects in each of the `heavy` codewords and `light` in every other
+  const TxFrame& send(const XgtcFrame& frame, const std::vector<unsigned>& heavy = {}, unsigned light = 0) {
+    FrameSpec spec;
+    spec.sfc = next_sfc++ & kFieldMask;
+    spec.ponid = kPonid;
+    for (unsigned cw = 0; light && cw < kCodewords; ++cw) {
+      if (std::find(heavy.begin(), heavy.end(), cw) != heavy.end()) continue;
+      auto errors = random_symbol_errors(line.rng(), cw, light);
+      spec.errors.insert(spec.errors.end(), errors.begin(), errors.end());
+    }
+    for (unsigned cw : heavy) {
+      auto errors = random_symbol_errors(line.rng(), cw, kRsT + 1 + unsigned(h.random_below(kRsT)));
+      spec.errors.insert(spec.errors.end(), errors.begin(), errors.end());
+    }
+    const TxFrame& sent = add_xgtc_frame(line, spec, frame.bytes);
+    sent_sfcs.push_back(spec.sfc);
+    return sent;
+  }
+
+  // `count` distinct random codewords, codeword 0 (the HLend's) left out
+  std::vector<unsigned> random_codewords(unsigned count) {
+    std::vector<unsigned> picked;
+    while (picked.size() < count) {
+      const unsigned cw = 1 + unsigned(h.random_below(kCodewords - 1));
+      bool seen = false;
+      for (unsigned other : picked) seen = seen || other == cw;
+      if (!seen) picked.push_back(cw);
+    }
+    return picked;
+  }
+
+  // a frame of idle XGEM frames and nothing else
+  const TxFrame& send_quiet() { return send(build_frame(XgtcFrameSpec())); }
+
+  void start() { serdes.start(); }
+
+  void run_to_word(uint64_t word) {
+    const uint64_t now = serdes.words_since_start();
+    if (word > now) h.run_line_cycles(word - now);
+  }
+
+  // runs until the whole frame is on the line, then `extra` line words more
+  void run_past(const TxFrame& frame, uint64_t extra = 0) {
+    run_to_word(serdes.word_of(frame.line_bit + kFrameBits - 1) + 1 + extra);
+  }
+
+  // runs into the middle of the frame, long after its header has been parsed
+  void run_to_middle(const TxFrame& frame) { run_to_word(serdes.word_of(frame.line_bit + kFrameBits / 2)); }
+
+  // SFC of the frame being received at the SerDes
+  uint64_t line_sfc() const {
+    const auto& frames = line.frames();
+    const uint64_t bit = serdes.words_since_start() * uint64_t(h.width());
+    uint64_t sfc = 0;
+    for (const TxFrame& frame : frames) {
+      if (frame.line_bit <= bit) sfc = frame.spec.sfc;
+    }
+    return sfc;
+  }
+
+  // PLOAM receive FIFO: reads and pops every message the design holds. Call
+  // it while the line is in the payload of a frame, so that the pops fall
+  // between the PLOAM messages of that frame and of the next.
+  unsigned drain_ploams() {
+    const uint32_t status = read(xgtc_reg(HBL_XGTC_PLOAM_RX_STATUS_OFFSET));
+    const unsigned count = HBL_FIELD_GET(status, HBL_XGTC_PLOAM_RX_STATUS_COUNT);
+    if (count > ploam_depth) h.fail("onu: PLOAM_RX_STATUS.count " + std::to_string(count));
+    const uint64_t sfc = line_sfc();
+    for (unsigned m = 0; m < count; ++m) {
+      std::array<uint32_t, 14> words{};
+      for (unsigned k = 0; k < 14; ++k) words[k] = read(xgtc_reg(HBL_XGTC_PLOAM_RX_DATA_OFFSET(k)));
+      write(xgtc_reg(HBL_XGTC_PLOAM_RX_POP_OFFSET), HBL_XGTC_PLOAM_RX_POP_POP_MASK);
+      read_ploams_.push_back(words);
+      ++pops_after_[sfc];
+    }
+    compare_ploams();
+    return count;
+  }
+
+  // the end: a loss of signal after the last frame, the pipeline drained,
+  // the stream, the PLOAM messages, the counters and the interrupt status
+  // checked against the model
+  void finish(bool drain = true) {
+    serdes.add_loss(serdes.words_since_start(), UINT64_MAX / 2, Serdes::Loss::kSdLow);
+    h.run_line_cycles(4000);
+    phy.finish();
+    collect();
+    feed_stream(true);
+    stream.finish();
+    for (const std::string& error : stream.errors()) h.fail("onu: " + error);
+    if (drain) {
+      drain_ploams();
+      if (!expected_ploams_.empty()) {
+        h.fail("onu: " + std::to_string(expected_ploams_.size()) + " predicted PLOAM messages not in the FIFO");
+      }
+      if (!read_ploams_.empty()) {
+        h.fail("onu: " + std::to_string(read_ploams_.size()) + " PLOAM messages read that the model never kept");
+      }
+    }
+    check_counters();
+    check_irq();
+  }
+
+  void check_counters() {
+    write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
+    const auto expected = counter_registers(predictor.totals());
+    static const char* const names[21] = {
+        "FRAMES_ACCEPTED", "HLEND_CORRECTED", "HLEND_FAILS",    "ALLOC_CORRECTED",   "ALLOC_FAILS",
+        "ALLOC_MATCHED",   "CHAIN_ORPHANS",   "FWI",            "BURSTS_DROPPED",    "ALLOCS_DROPPED",
+        "PLOAM_RECEIVED",  "PLOAM_ERRORED",   "PLOAM_DROPPED",  "XGEM_DELIVERED",    "XGEM_ERRORED",
+        "XGEM_IDLE",       "XGEM_OTHER_PORT", "XGEM_HDR_CORRECTED", "XGEM_LOSS_HEC", "XGEM_LOSS_ERRORED",
+        "XGEM_LOSS_PLI"};
+    for (unsigned i = 0; i < expected.size(); ++i) {
+      const uint32_t value = read(xgtc_reg(HBL_XGTC_FRAMES_ACCEPTED_OFFSET + 4 * i));
+      if (value != uint32_t(expected[i])) {
+        h.fail(std::string("onu: counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
+               std::to_string(expected[i]));
+      }
+    }
+  }
+
+  void check_irq() {
+    const uint32_t status = read(xgtc_reg(HBL_XGTC_IRQ_STATUS_OFFSET)) & HBL_XGTC_IRQ_MASK;
+    const uint32_t expected = irq_bits(predictor.totals());
+    if (status != expected) h.fail("onu: IRQ_STATUS " + hex(status) + ", model " + hex(expected));
+  }
+
+  void report(const std::string& what) {
+    const EventCounts& t = predictor.totals();
+    std::printf("%s: %zu frames sent, %llu predicted, %llu XGEM frames checked, %llu PLOAM messages read\n",
+                what.c_str(), sent_sfcs.size(), static_cast<unsigned long long>(frames_predicted),
+                static_cast<unsigned long long>(stream.frames_checked()),
+                static_cast<unsigned long long>(ploams_read));
+    std::printf("%s: %s\n", what.c_str(), t.describe().c_str());
+  }
+
+  Harness& h;
+  LineStream line;
+  Serdes serdes;
+  Predictor phy;
+  OnuConfig config;  // as last written to the design
+  OnuPredictor predictor;
+  XgemStreamChecker stream;
+  unsigned ports = 0;
+  unsigned ploam_depth = 0;
+  uint64_t next_sfc = 0;
+  std::vector<uint64_t> sent_sfcs;
+  std::vector<FramePrediction> predictions;
+  uint64_t frames_predicted = 0;
+  uint64_t ploams_read = 0;
+  bool keep_predictions = false;
+
+ private:
+  // frames the PHY model has finished, through the framing sublayer model
+  void collect() {
+    for (const DeliveredFrame& delivered : take_frames(phy.codewords())) {
+      for (auto it = pending_configs_.begin(); it != pending_configs_.end() && it->first <= delivered.sfc;) {
+        const std::vector<PortEntry> kept_ports = it->second.ports;
+        predictor.config().onu_id = it->second.onu_id;
+        predictor.config().onu_id_valid = it->second.onu_id_valid;
+        predictor.config().ports = kept_ports;
+        it = pending_configs_.erase(it);
+      }
+      for (auto it = pops_after_.begin(); it != pops_after_.end() && it->first < delivered.sfc;) {
+        for (unsigned i = 0; i < it->second; ++i) predictor.ploam_pop();
+        it = pops_after_.erase(it);
+      }
+      FramePrediction prediction = predictor.frame(delivered);
+      ++frames_predicted;
+      stream.expect(prediction);
+      for (const PloamRx& message : prediction.ploams) {
+        if (message.kept) expected_ploams_.push_back(message.window_words());
+      }
+      if (keep_predictions) predictions.push_back(std::move(prediction));
+    }
+    feed_stream(false);
+    compare_ploams();
+  }
+
+  void take_beat(const XgemStreamBeat& beat) {
+    beats_.push_back(beat);
+    if (beat.last) ++packets_waiting_;
+    feed_stream(false);
+  }
+
+  // packets go to the scoreboard once their frame is predicted, and all of
+  // them at the end
+  void feed_stream(bool all) {
+    while (!beats_.empty() && (all || (packets_waiting_ > 0 && stream.pending() > 0))) {
+      const XgemStreamBeat beat = beats_.front();
+      beats_.pop_front();
+      stream.beat(beat.data, beat.keep, beat.last, decode_user(beat.user));
+      if (beat.last) --packets_waiting_;
+      if (!all && beat.last && stream.pending() == 0) break;
+    }
+  }
+
+  void compare_ploams() {
+    while (!read_ploams_.empty() && !expected_ploams_.empty()) {
+      const auto seen = read_ploams_.front();
+      const auto want = expected_ploams_.front();
+      read_ploams_.pop_front();
+      expected_ploams_.pop_front();
+      if (seen != want && ploam_faults_++ < 5) {
+        std::string text = "onu: PLOAM message " + std::to_string(ploams_read) + " reads";
+        for (uint32_t word : seen) text += " " + hex(word);
+        text += ", model";
+        for (uint32_t word : want) text += " " + hex(word);
+        h.fail(text);
+      }
+      ++ploams_read;
+    }
+    if (read_ploams_.size() > 64) h.fatal("onu: PLOAM messages read that the model never kept");
+  }
+
+  std::deque<XgemStreamBeat> beats_;
+  uint64_t packets_waiting_ = 0;
+  std::map<uint64_t, OnuConfig> pending_configs_;
+  std::map<uint64_t, unsigned> pops_after_;
+  std::deque<std::array<uint32_t, 14>> read_ploams_;
+  std::deque<std::array<uint32_t, 14>> expected_ploams_;
+  unsigned ploam_faults_ = 0;
+};
+
+}  // namespace onu
+
+#endif

@@ -1,0 +1,276 @@
+#include <algorithm>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "onu_bench.h"
+
+namespace {
+
+using namespace onu;
+
+// distinct Port-IDs, none of them the idle one
+std::vector<uint32_t> random_port_ids(Harness& h, unsigned count) {
+  std::vector<uint32_t> ids;
+  while (ids.size() < count) {
+    const uint32_t id = uint32_t(h.random_below(0xFFFF));
+    if (std::find(ids.begin(), ids.end(), id) == ids.end()) ids.push_back(id);
+  }
+  return ids;
+}
+
+void expect_at_least(Harness& h, const std::string& what, uint64_t seen, uint64_t least) {
+  if (seen < least) h.fail("onu: stimulus gave " + std::to_string(seen) + " " + what + ", expected at least " +
+                           std::to_string(least));
+}
+
+}  // namespace
+
+// Random frames with bit errors, header flips and uncorrectable codewords.
+// Every XGEM frame of an enabled port arrives once and as the model
+// predicts, the PLOAM messages for the ONU are read from the FIFO after each
+// frame, and the counters and interrupt status match at the end.
+HBL_TEST(onu_ds_random) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 200));
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  std::mt19937_64 rng(h.random());
+
+  const uint32_t onu_id = uint32_t(h.random_below(1023));
+  const std::vector<uint32_t> port_ids = random_port_ids(h, 6);
+  bench.configure(bench.random_config(onu_id, port_ids), 0);
+  bench.next_sfc = h.random() & (kFieldMask >> 1);
+
+  RandomOptions options;
+  options.onu_id = onu_id;
+  options.port_ids = port_ids;
+  options.random_padding = true;
+  // a header with three flips ends the frame's delineation, so few are sent
+  options.header_flip_rate = 0.005;
+  bench.serdes.set_bit_error_rate(double(h.plusarg("ber_e9", 10000)) * 1e-9);
+
+  bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
+  bench.send_quiet();
+  for (unsigned i = 0; i < frame_count; ++i) {
+    const XgtcFrame frame = build_frame(random_frame(rng, options));
+    const unsigned heavy = h.random_below(6) == 0 ? 1 + unsigned(h.random_below(3)) : 0;
+    bench.send(frame, bench.random_codewords(heavy));
+  }
+
+  bench.start();
+  const auto& frames = bench.line.frames();
+  for (size_t i = 1; i < frames.size(); ++i) {
+    bench.run_to_middle(frames[i]);
+    bench.drain_ploams();
+  }
+  bench.run_past(frames.back());
+  bench.finish();
+
+  const EventCounts& totals = bench.predictor.totals();
+  if (bench.frames_predicted != frame_count) {
+    h.fail("onu: the PHY model delivered " + std::to_string(bench.frames_predicted) + " frames of " +
+           std::to_string(frame_count));
+  }
+  expect_at_least(h, "delivered XGEM frames", totals.frame_delivered, 20ull * frame_count);
+  if (frame_count >= 50) {
+    expect_at_least(h, "errored XGEM frames", totals.frame_errored, 1);
+    expect_at_least(h, "HEC losses", totals.loss_hec, 1);
+    expect_at_least(h, "corrected headers", totals.hdr_corrected, 1);
+    expect_at_least(h, "kept PLOAM messages", totals.ploam_received, frame_count / 2);
+  }
+  bench.report("onu_ds_random");
+}
+
+// Back-to-back XGEM frames of 0 to 4 payload bytes over whole frames, every
+// one of an enabled port, at the smallest spacing the format allows.
+HBL_TEST(onu_ds_line_rate) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 3));
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  const std::vector<uint32_t> port_ids = random_port_ids(h, 4);
+  bench.configure(bench.random_config(uint32_t(h.random_below(1023)), port_ids), 0);
+  bench.next_sfc = h.random() & (kFieldMask >> 1);
+
+  bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
+  bench.send_quiet();
+  uint64_t listed = 0;
+  for (unsigned i = 0; i < frame_count; ++i) {
+    XgtcFrameSpec spec;
+    uint32_t space = kXgtcBytes - header_bytes(0, 0);
+    while (space >= 20) {
+      XgemSpec xgem;
+      xgem.header.port_id = port_ids[h.random_below(port_ids.size())];
+      xgem.header.key_index = unsigned(h.random_below(4));
+      xgem.header.options = uint32_t(h.random_below(1u << 18));
+      xgem.header.lf = h.random_below(2);
+      xgem.sdu.resize(h.random_below(5));
+      for (uint8_t& byte : xgem.sdu) byte = uint8_t(h.random());
+      space -= kXgemHeaderBytes + padded(uint32_t(xgem.sdu.size()));
+      spec.xgem.push_back(std::move(xgem));
+    }
+    if (space == 4) spec.remainder = 4;
+    listed += spec.xgem.size();
+    bench.send(build_frame(spec));
+  }
+
+  bench.start();
+  bench.run_past(bench.line.frames().back());
+  bench.finish();
+
+  if (bench.stream.frames_checked() != listed) {
+    h.fail("onu: " + std::to_string(bench.stream.frames_checked()) + " XGEM frames on the stream, " +
+           std::to_string(listed) + " sent");
+  }
+  if (bench.predictor.totals().frame_delivered != listed) {
+    h.fail("onu: the model delivers " + std::to_string(bench.predictor.totals().frame_delivered) + " of " +
+           std::to_string(listed) + " XGEM frames");
+  }
+  bench.report("onu_ds_line_rate");
+}
+
+// HEC and loss cases, one frame each: an HLend with three flips, XGEM
+// headers with two and with three flips, a header in an uncorrectable
+// codeword, and a loss of signal inside an XGEM frame of an enabled port.
+HBL_TEST(onu_ds_hec) {
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  std::mt19937_64 rng(h.random());
+  const std::vector<uint32_t> port_ids = random_port_ids(h, 4);
+  const uint32_t onu_id = uint32_t(h.random_below(1023));
+  bench.configure(bench.random_config(onu_id, port_ids), 0);
+  bench.next_sfc = h.random() & (kFieldMask >> 1);
+  bench.keep_predictions = true;
+
+  RandomOptions options;
+  options.onu_id = onu_id;
+  options.port_ids = port_ids;
+  options.header_flip_rate = 0;
+  options.minimum_run_rate = 0;
+  auto random_flips = [&h](unsigned count, unsigned width) {
+    uint64_t mask = 0;
+    while (unsigned(__builtin_popcountll(mask)) < count) mask |= uint64_t(1) << h.random_below(width);
+    return mask;
+  };
+  // an XGEM frame of an enabled port, past the first few, by index
+  auto enabled_frame = [&](const XgtcFrameSpec& spec, size_t from) {
+    for (size_t k = from; k < spec.xgem.size(); ++k) {
+      if (std::find(port_ids.begin(), port_ids.end(), spec.xgem[k].header.port_id) != port_ids.end()) return k;
+    }
+    h.fatal("onu: no XGEM frame of an enabled port in the random frame");
+  };
+
+  bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
+  bench.send_quiet();
+
+  // HLend with three flips
+  XgtcFrameSpec spec = random_frame(rng, options);
+  spec.hlend_flip = uint32_t(random_flips(3, 32));
+  bench.send(build_frame(spec));
+
+  // headers with two flips all through, one with three flips half-way
+  spec = random_frame(rng, options);
+  for (XgemSpec& xgem : spec.xgem) xgem.flip = random_flips(2, 64);
+  bench.send(build_frame(spec));
+  spec = random_frame(rng, options);
+  const size_t hec_victim = enabled_frame(spec, spec.xgem.size() / 2);
+  spec.xgem[hec_victim].flip = random_flips(3, 64);
+  bench.send(build_frame(spec));
+
+  // a header wholly inside a codeword made uncorrectable, with its HEC intact
+  spec = random_frame(rng, options);
+  XgtcFrame frame = build_frame(spec);
+  unsigned heavy_cw = 0;
+  for (size_t k = frame.xgem.size() / 3; k < frame.xgem.size() && heavy_cw == 0; ++k) {
+    const uint32_t offset = frame.xgem[k].offset;
+    if (offset / kRsK == (offset + kXgemHeaderBytes - 1) / kRsK && offset / kRsK > 0) heavy_cw = offset / kRsK;
+  }
+  if (heavy_cw == 0) h.fatal("onu: no XGEM header within one codeword");
+  bench.send(frame, {heavy_cw});
+
+  // a loss of signal in the payload of an enabled port's frame, then frames
+  // to find sync again
+  spec = random_frame(rng, options);
+  frame = build_frame(spec);
+  size_t cut_frame = 0;
+  for (size_t k = enabled_frame(spec, spec.xgem.size() / 2); k < frame.xgem.size(); ++k) {
+    if (std::find(port_ids.begin(), port_ids.end(), frame.xgem[k].header.port_id) != port_ids.end() &&
+        frame.xgem[k].sdu.size() >= 800) {
+      cut_frame = k;
+      break;
+    }
+  }
+  if (cut_frame == 0) h.fatal("onu: no long XGEM frame of an enabled port");
+  const TxFrame& cut = bench.send(frame);
+  const uint64_t cut_bit = cut.line_bit + kPsbdBits +
+                           uint64_t(frame.xgem[cut_frame].offset + kXgemHeaderBytes + 300) / kRsK * kCodewordBits + 333;
+  for (unsigned i = 0; i < 4; ++i) bench.send(build_frame(random_frame(rng, options)));
+
+  bench.start();
+  bench.serdes.add_loss(bench.serdes.word_of(cut_bit), 300, Serdes::Loss::kSdLow);
+  bench.run_past(bench.line.frames().back());
+  bench.finish();
+
+  // the cases as the stimulus meant them, before the model's prediction is
+  // trusted with them
+  const EventCounts& totals = bench.predictor.totals();
+  expect_at_least(h, "HLend failures", totals.hlend_fail, 1);
+  expect_at_least(h, "corrected XGEM headers", totals.hdr_corrected, 50);
+  expect_at_least(h, "HEC losses", totals.loss_hec, 1);
+  expect_at_least(h, "losses on an errored header", totals.loss_errored, 1);
+  bool truncated = false;
+  for (const FramePrediction& p : bench.predictions) {
+    for (const XgemRx& xgem : p.xgem) truncated = truncated || xgem.truncated;
+  }
+  if (!truncated) h.fail("onu: the loss of signal cut no delivered XGEM frame");
+  bench.report("onu_ds_hec");
+}
+
+// The PHY's targets through the subsystem: lock at a random bit offset on
+// the second PSync, 16 symbol errors in every codeword of every frame, every
+// frame accepted by the framing sublayer, and the PHY's counters as its
+// model's.
+HBL_TEST(onu_phy_targets) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 10));
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  std::mt19937_64 rng(h.random());
+  const uint32_t onu_id = uint32_t(h.random_below(1023));
+  const std::vector<uint32_t> port_ids = random_port_ids(h, 4);
+  bench.configure(bench.random_config(onu_id, port_ids), 0);
+  bench.next_sfc = h.random() & (kFieldMask >> 1);
+
+  RandomOptions options;
+  options.onu_id = onu_id;
+  options.port_ids = port_ids;
+  options.header_flip_rate = 0;
+  bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
+  bench.send_quiet();
+  for (unsigned i = 0; i < frame_count; ++i) bench.send(build_frame(random_frame(rng, options)), {}, kRsT);
+
+  bench.start();
+  const auto& frames = bench.line.frames();
+  for (size_t i = 1; i < frames.size(); ++i) {
+    bench.run_to_middle(frames[i]);
+    bench.drain_ploams();
+  }
+  bench.run_past(frames.back());
+  bench.finish();
+
+  const auto& syncs = bench.phy.syncs();
+  if (syncs.size() != 1 || syncs[0].line_bit != int64_t(frames[1].line_bit)) {
+    h.fail("onu: the PHY model declared sync " + std::to_string(syncs.size()) + " times, not once at frame 1");
+  }
+  if (bench.predictor.totals().frame_ok != frame_count) {
+    h.fail("onu: " + std::to_string(bench.predictor.totals().frame_ok) + " frames accepted of " +
+           std::to_string(frame_count));
+  }
+  if (bench.phy.counters().corrected_symbols != uint32_t(frame_count * kCodewords * kRsT)) {
+    h.fail("onu: the PHY model corrected " + std::to_string(bench.phy.counters().corrected_symbols) + " symbols");
+  }
+  bench.write(HBL_SNAPSHOT_OFFSET, HBL_SNAPSHOT_TAKE_MASK);
+  const auto expected = bench.phy.counters().as_array();
+  for (unsigned i = 0; i < expected.size(); ++i) {
+    const uint32_t value = bench.read(HBL_CORRECTED_SYMBOLS_OFFSET + 4 * i);
+    if (value != expected[i]) {
+      h.fail("onu: PHY counter " + std::to_string(i) + " reads " + std::to_string(value) + ", model " +
+             std::to_string(expected[i]));
+    }
+  }
+  bench.report("onu_phy_targets");
+}
