@@ -330,7 +330,7 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
    * - Test
      - Stimulus
    * - ``onu_ds_random_*``
-     - random frames (80 at W = 64, 60 at W = 32, and 200 in the long run):
+     - random frames (80 at each width, and 200 in the long run):
        up to 40 allocation structures, 4 PLOAM messages and 200 XGEM frames
        of up to 2,000 bytes, runs of 0- to 4-byte frames, nonzero padding,
        headers with 1 to 3 flips, uncorrectable codewords in one frame of
