@@ -341,8 +341,9 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
    * - ``onu_ds_hec_*``
      - an HLend with three flips (frame dropped and counted), XGEM headers
        with two flips in a whole frame, one header with three flips, a
-       header with a correct HEC in an uncorrectable codeword, and a loss of
-       signal inside an XGEM frame of an enabled port, then resync
+       header with a correct HEC in an uncorrectable codeword, a PLI that
+       runs past the payload, and a loss of signal inside an XGEM frame of
+       an enabled port, then resync
    * - ``onu_ploam_*``
      - PLOAM messages for this ONU, for others and broadcast while the
        ONU-ID is unassigned, assigned and changed, fifteen messages with no

@@ -128,7 +128,8 @@ HBL_TEST(onu_ds_line_rate) {
 
 // HEC and loss cases, one frame each: an HLend with three flips, XGEM
 // headers with two and with three flips, a header in an uncorrectable
-// codeword, and a loss of signal inside an XGEM frame of an enabled port.
+// codeword, a PLI past the payload, and a loss of signal inside an XGEM
+// frame of an enabled port.
 HBL_TEST(onu_ds_hec) {
   OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
   std::mt19937_64 rng(h.random());
@@ -167,6 +168,7 @@ HBL_TEST(onu_ds_hec) {
   // headers with two flips all through, one with three flips half-way
   spec = random_frame(rng, options);
   for (XgemSpec& xgem : spec.xgem) xgem.flip = random_flips(2, 64);
+  const uint64_t two_flip_headers = spec.xgem.size();
   bench.send(build_frame(spec));
   spec = random_frame(rng, options);
   const size_t hec_victim = enabled_frame(spec, spec.xgem.size() / 2);
@@ -183,6 +185,27 @@ HBL_TEST(onu_ds_hec) {
   }
   if (heavy_cw == 0) h.fatal("onu: no XGEM header within one codeword");
   bench.send(frame, {heavy_cw});
+
+  // a PLI that runs past the end of the payload, on the first header from
+  // which the largest PLI would
+  options.max_frames = 0;
+  spec = random_frame(rng, options);
+  uint32_t position = header_bytes(unsigned(spec.bwmap.size()), unsigned(spec.ploams.size()));
+  for (;;) {
+    XgemSpec xgem;
+    xgem.header.port_id = port_ids[h.random_below(port_ids.size())];
+    xgem.sdu.resize(h.random_below(2001));
+    for (uint8_t& byte : xgem.sdu) byte = uint8_t(h.random());
+    const bool last = position + kXgemHeaderBytes + padded(kMaxPli) > kXgtcBytes;
+    if (last) xgem.pli_override = int(kMaxPli);
+    position += kXgemHeaderBytes + padded(uint32_t(xgem.sdu.size()));
+    spec.xgem.push_back(std::move(xgem));
+    if (last) break;
+  }
+  // the idle fill after it needs no 4-byte gap
+  if (kXgtcBytes - spec.remainder - position == 4) spec.remainder ^= 4;
+  bench.send(build_frame(spec));
+  options.max_frames = RandomOptions().max_frames;
 
   // a loss of signal in the payload of an enabled port's frame, then frames
   // to find sync again
@@ -211,9 +234,10 @@ HBL_TEST(onu_ds_hec) {
   // trusted with them
   const EventCounts& totals = bench.predictor.totals();
   expect_at_least(h, "HLend failures", totals.hlend_fail, 1);
-  expect_at_least(h, "corrected XGEM headers", totals.hdr_corrected, 50);
+  expect_at_least(h, "corrected XGEM headers", totals.hdr_corrected, two_flip_headers);
   expect_at_least(h, "HEC losses", totals.loss_hec, 1);
   expect_at_least(h, "losses on an errored header", totals.loss_errored, 1);
+  expect_at_least(h, "losses on a PLI", totals.loss_pli, 1);
   bool truncated = false;
   for (const FramePrediction& p : bench.predictions) {
     for (const XgemRx& xgem : p.xgem) truncated = truncated || xgem.truncated;
