@@ -83,6 +83,33 @@ configuration the block was built with.
   clock stops. Read-only `ID` (block identifier and release number) and
   `BUILD` (configuration) registers.
 
+## Framing sublayer (in development)
+
+The XGTC framing sublayer above the PHY is being built as a companion block,
+`hbl_xgtc`, joined to `hbl_onu_phy` in the subsystem top `hbl_onu`.
+`hbl_onu_phy` keeps its ports and can still be instantiated alone, and its
+release 1.0.1 covers the PHY only. In `hbl_onu` today:
+
+- APB address bit 12 selects the framing sublayer's registers
+  (`sw/hbl_xgtc_regs.h`), each block with its own clock crossing, and the two
+  interrupts are combined into one.
+- The frame parser decodes the HLend (two errors corrected, three detected),
+  cuts the header into allocation structures, PLOAM messages and payload,
+  and marks every field that holds a byte of an uncorrectable codeword.
+- PLOAM messages for the ONU-ID or the broadcast ONU-ID are kept whole in a
+  receive FIFO that software reads.
+- XGEM frames are delineated at one header per 8 bytes, filtered by a Port-ID
+  table and delivered on an AXI4-Stream master with Port-ID, key index,
+  options, LF, OMCI, errored, SFC and header position in TUSER.
+
+The bandwidth map (Alloc-ID table, bursts and chains, grant descriptors,
+random delay and the allocation queue), the upstream framer (XGTC header,
+PLOAMu, DBRu, XGEM encapsulation from the SDU source, idle fill and BIP) and
+the PLOAMu transmit FIFO are built and have testbenches of their own, but
+are not yet connected in `hbl_xgtc`, because the PHY's grant descriptor
+does not yet carry the start-reference bit their grants need. Until then
+`hbl_onu` sends no grant and no upstream payload of its own.
+
 The ports and registers are specified in `doc/interface.rst`, and
 `sw/hbl_onu_phy_regs.h` gives the register map for C. The design review
 findings are kept in `doc/design_review.rst` and the test plan in
@@ -130,11 +157,11 @@ The tools, their versions and which one runs each step are described in
 
 | Folder | Content |
 |---|---|
-| `rtl/` | the design, with the file list `rtl/hbl_onu_phy.f` |
+| `rtl/` | the design, with the file lists `rtl/hbl_onu_phy.f` (the PHY), `rtl/hbl_xgtc.f` (the framing sublayer) and `rtl/hbl_onu.f` (both and the subsystem top) |
 | `dv/` | unit testbenches, the C++ reference model and top-level harness, formal proofs, mutants, gate-level benches, test inputs in `dv/tests/cases/` |
 | `doc/` | specification, design review and test plan |
 | `syn/` | build wrapper, constraints, and the layout configuration and table script in `syn/pnr/` |
-| `sw/` | register header |
+| `sw/` | register headers of the PHY and of the framing sublayer |
 | `tools/` | tool-specific make include and scripts |
 
 ## Measured results
@@ -344,3 +371,30 @@ The planted faults took about 2,550 before they moved to the simulator.
   domain has been seen running for nine line cycles. With a line clock
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
+- The framing sublayer is not complete. Its bandwidth map, upstream framer,
+  XGEM transmit and PLOAMu FIFO pass their own testbenches but are not
+  connected, because the PHY's grant descriptor lacks the start-reference
+  bit, so `hbl_onu` runs no upstream traffic of its own. Its tests through
+  `hbl_onu` cover the downstream direction only (`onu_*` in `dv/tests.list`),
+  and the `hbl_onu` testbench ties off the PHY's delivery and grant ports, so
+  `onu_phy_targets_*` checks the PHY's lock and throughput through counters
+  and the framing sublayer's accepted frames, not beat by beat.
+- `hbl_onu` and the framing sublayer are linted and elaborated at every
+  configuration, but not synthesized, laid out, proved, mutated or measured
+  for coverage yet. The bandwidth map and the upstream units are linted only
+  by their testbenches' wrappers, outside `make lint`.
+- Decisions of the framing sublayer's units that the specification states but
+  no independent check confirms yet: the allocation lists leave the bandwidth
+  map's queue when their SDU request goes out and wait in the framer's own
+  window of eight until their words are built, which frees queue entries
+  earlier than the end of the packet; the upstream outcome counters count
+  bursts, not T-CONTs; the DBRu CRC-8 starts at 0 with no final inversion;
+  the smallest `ISSUE_LEAD` figures of the upstream framer are worked out
+  from its pipeline and not yet run at the top level.
+- The frame parser's 48-row PLOAM store is read through the RAM wrapper's
+  flop form at a depth that is not a power of two; its read index is held in
+  range, and synthesis still warns that the read could pass the end.
+- The specification of the framing sublayer gives the ports of its internal
+  units (frame parser, XGEM receive, bandwidth map, upstream framer) beside
+  what is seen at the `hbl_onu` ports, because the units are not yet all
+  connected.
