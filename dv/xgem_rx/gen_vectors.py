@@ -25,6 +25,9 @@ import sys
 import galois
 import numpy as np
 
+# the code's own field, computed in Python, because its JIT build costs 15 s a run
+HEC_FIELD = galois.GF(2**6, irreducible_poly="x^6 + x + 1", compile="python-calculate")
+
 XGTC_WORDS = 135_432 // 4
 CW_WORDS = 216 // 4
 FIELD_BITS = 51
@@ -35,7 +38,7 @@ MAX_PLI = (1 << 14) - 1
 # the lookup sees the table this many cycles after the header's second word
 LOOKUP_CYCLES = 6
 
-BCH = galois.BCH(63, 51)
+BCH = galois.BCH(63, 51, extension_field=HEC_FIELD)
 
 
 def poly_remainder(value, divisor):

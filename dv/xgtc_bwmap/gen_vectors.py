@@ -17,6 +17,9 @@ import sys
 import galois
 import numpy as np
 
+# the code's own field, computed in Python, because its JIT build costs 15 s a run
+HEC_FIELD = galois.GF(2**6, irreducible_poly="x^6 + x + 1", compile="python-calculate")
+
 FIELD_BITS = 51
 CODE_BITS = 64
 START_CHAIN = 0xFFFF
@@ -51,7 +54,7 @@ OP_END = 15
 EVENTS = ("alloc_corrected", "alloc_fail", "alloc_matched", "chain_orphan", "fwi",
           "burst_dropped", "allocs_dropped")
 
-CODE = galois.BCH(63, 51)
+CODE = galois.BCH(63, 51, extension_field=HEC_FIELD)
 
 
 def lfsr_step(state):

@@ -31,6 +31,9 @@ import sys
 import galois
 import numpy as np
 
+# the code's own field, computed in Python, because its JIT build costs 15 s a run
+HEC_FIELD = galois.GF(2**6, irreducible_poly="x^6 + x + 1", compile="python-calculate")
+
 CODEWORDS = 627
 CW_WORDS = 54
 FRAME_WORDS = CODEWORDS * CW_WORDS
@@ -58,7 +61,7 @@ def poly_remainder(value, divisor):
 
 class HlendCode:
     def __init__(self):
-        self.code = galois.BCH(63, 51)
+        self.code = galois.BCH(63, 51, extension_field=HEC_FIELD)
         assert self.code.generator_poly == galois.Poly.Degrees([12, 10, 8, 5, 4, 3, 0])
 
     def encode(self, field):

@@ -36,6 +36,9 @@ import sys
 import galois
 import numpy as np
 
+# the code's own field, computed in Python, because its JIT build costs 15 s a run
+HEC_FIELD = galois.GF(2**6, irreducible_poly="x^6 + x + 1", compile="python-calculate")
+
 GROUPS = 40
 # the smallest allocation queue, at the range-minimum build, holds 8 entries
 MAX_LIST = 8
@@ -48,7 +51,7 @@ IDLE_PLI_MAX = 16383
 BROADCAST = 0x3FF
 MAX_WORDS = 1 << 22
 
-BCH = galois.BCH(63, 51)
+BCH = galois.BCH(63, 51, extension_field=HEC_FIELD)
 assert BCH.generator_poly == galois.Poly.Degrees([12, 10, 8, 5, 4, 3, 0])
 CRC_POLY = galois.Poly.Degrees([8, 2, 1, 0])
 

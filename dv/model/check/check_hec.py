@@ -6,7 +6,10 @@ import sys
 import galois
 import numpy as np
 
-BCH = galois.BCH(63, 51)
+# the code's own field, computed in Python, because its JIT build costs 15 s a run
+HEC_FIELD = galois.GF(2**6, irreducible_poly="x^6 + x + 1", compile="python-calculate")
+
+BCH = galois.BCH(63, 51, extension_field=HEC_FIELD)
 GENERATOR = galois.Poly.Degrees([12, 10, 8, 5, 4, 3, 0])
 
 # galois takes whole arrays, so every vector of a kind is coded in one call
