@@ -103,14 +103,15 @@ CI_COVERED_IDS := $(filter $(coverage_ci_ids),$(TEST_IDS))
 CI_COVERED_RESULTS := $(addprefix $(COVERAGE_CI_OUT)/test/,$(addsuffix .result,$(CI_COVERED_IDS)))
 CI_TEST_IDS := $(filter-out $(CI_COVERED_IDS),$(TEST_IDS))
 CI_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(CI_TEST_IDS)))
-$(CI_COVERED_RESULTS): $(COVERAGE_CI_RESULT) ;
+$(CI_COVERED_RESULTS): $(COVERAGE_CI_RUNS) ;
 
 # The summary counts results only; a failed harness build fails its tests.
 # make starts the goals in this order, so the long ones go first: the harness
-# builds that most tests wait for, the proofs, which run on one core each, and
-# the coverage runs with their own harness builds.
-ci: $(call harnesses_of,$(CI_TEST_IDS)) $(FORMAL_RESULTS) $(COVERAGE_CI_RESULT) $(CI_COVERED_RESULTS) \
-	$(CI_TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
+# builds that most tests wait for, the coverage runs with their own harness
+# builds, and the proofs, which run on one core each. The coverage record
+# waits for the plain runs of the coverage set as well.
+ci: $(call harnesses_of,$(CI_TEST_IDS)) $(COVERAGE_CI_RUNS) $(FORMAL_RESULTS) $(CI_COVERED_RESULTS) \
+	$(CI_TEST_RESULTS) $(COVERAGE_CI_RESULT) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)

@@ -318,17 +318,25 @@ Coverage
 --------
 
 Line and branch coverage of ``rtl/`` is measured by Verilator
-(``--coverage-line``). The option makes a run two to three times slower, so
-``make ci`` makes the Verilator run of every unit testbench and of the
-top-level tests named in ``dv/tests_coverage.list`` with it, in the folder
-``build/cov`` and in place of the run without it, and the record
-``coverage.result`` merges their data and
-passes when lines and branches of ``rtl/`` each reach 90 % and every
-cover-point bin of its scope has a hit (below). A run without
-data, or with data older than the run, fails the record. ``make test
-COVERAGE=1`` builds every Verilator run of the list with coverage instead,
-and ``make coverage`` does that in its own folder and leaves annotated
-sources there. The simulator measures no coverage.
+(``--coverage-line``). The packages are built without it, as
+``dv/coverage.vlt`` sets. Verilator writes no point of a package function
+to the data, yet it counts them in every inlined call, and with them the
+Galois-field multiplies of the RS decoder made a harness run with coverage
+five to nine times slower than the same run without.
+
+The CI coverage set is every unit testbench and the top-level tests named
+in ``dv/tests_coverage.list``. ``make ci`` builds the Verilator runs of the
+unit testbenches and of the tests marked ``line`` in that list with
+coverage, in the folder ``build/cov`` and in place of the runs without it.
+Those tests are enough for the line and branch figures. The other tests of
+the list run without coverage and add their cover-point records only. The
+record ``coverage.result`` merges the data and passes when lines and
+branches of ``rtl/`` each reach 90 % and every cover-point bin of scope
+``ci`` has a hit (below). A run without data or record, or with one older
+than the run, fails the record. ``make test COVERAGE=1`` builds every
+Verilator run of the list with coverage instead, and ``make coverage`` does
+that in its own folder and leaves annotated sources there. The simulator
+measures no coverage.
 
 Counted cover points
 ~~~~~~~~~~~~~~~~~~~~
@@ -339,8 +347,9 @@ scope ``ci`` must be hit by the CI coverage set, and one of scope ``full``
 by the whole list (``make coverage``). The unit testbenches count with
 covergroups, which Verilator records with the line data
 (``--coverage-user``). The harness counts in ``dv/top/cover_points.cpp``,
-called by its checkers once an event has been checked, and every harness run
-with coverage writes its counts to ``NAME.bins`` beside its data. The
+called by its checkers once an event has been checked, and every Verilator
+run of the harness writes its counts to ``NAME.bins``, beside its coverage
+data or, in a run without coverage, beside its test record. The
 coverage record fails when a top-level run has no fresh record, a line of a
 record or of the list is not understood, or a bin of its scope has no hit,
 and it names the bin. Bins counted but not listed are printed and not

@@ -3,6 +3,7 @@
 
 usage: coverage_summary.py [--min PERCENT] [--tool VERILATOR_COVERAGE]
                            [--since FILE] [--bins LIST --scope SCOPE]
+                           [--plain-dir DIR --plain 'ID...' [--plain-since FILE]]
                            OUTDIR DATADIR ID...
 
 Each ID is a test id (NAME.verilator) whose data DATADIR/ID.dat must exist,
@@ -22,6 +23,10 @@ by a count in DATADIR/ID.bins, which every top-level test of the test list
 ($TEST_LIST) writes beside its data. A missing or stale record, a line of a
 record or of LIST not understood, or a bin of SCOPE or a wider one without
 a hit fails the run, and the bin is named.
+
+The top-level tests given with --plain ran without coverage, so they add
+their cover-point records (DIR/ID.bins, newer than the --plain-since file)
+and no line or branch data.
 """
 
 import argparse
@@ -239,6 +244,18 @@ def read_bin_records(data_dir, ids, since, test_list):
     return counts, problems
 
 
+def read_plain_records(plain_dir, ids, since, test_list):
+    # cover-point records of top-level runs made without coverage
+    top = top_level_tests(test_list)
+    problems = [
+        f"{test_id}: a run without coverage counts no covergroup, only a top-level test can be given"
+        for test_id in ids
+        if test_id.rpartition(".")[2] != "verilator" or test_id.rpartition(".")[0] not in top
+    ]
+    counts, missing = read_bin_records(plain_dir, ids, since, test_list)
+    return counts, problems + missing
+
+
 def natural(name):
     return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
 
@@ -275,6 +292,9 @@ def main():
     parser.add_argument("--since", help="file touched before the runs started")
     parser.add_argument("--bins", help="list of the cover-point bins and their scopes")
     parser.add_argument("--scope", choices=sorted(SCOPES), default="ci")
+    parser.add_argument("--plain-dir", help="folder of the records of the runs without coverage")
+    parser.add_argument("--plain", default="", help="top-level test ids run without coverage")
+    parser.add_argument("--plain-since", help="file touched before the runs without coverage")
     parser.add_argument("outdir")
     parser.add_argument("data_dir")
     parser.add_argument("ids", nargs="*")
@@ -305,6 +325,16 @@ def main():
             test_list = os.environ.get("TEST_LIST", "dv/tests.list")
             bin_counts, bin_problems = read_bin_records(args.data_dir, args.ids, args.since, test_list)
             problems.extend(bin_problems)
+            plain = args.plain.split()
+            if plain:
+                if not args.plain_dir:
+                    raise CoverageError("--plain needs --plain-dir")
+                plain_counts, plain_problems = read_plain_records(
+                    args.plain_dir, plain, args.plain_since, test_list
+                )
+                problems.extend(plain_problems)
+                for name, count in plain_counts.items():
+                    bin_counts[name] += count
             for name, count in groups.items():
                 bin_counts[name] += count
             bin_lines, bin_figure, bins_missing = summarize_bins(listed, bin_counts, args.scope)
@@ -334,6 +364,8 @@ def main():
         out.extend(bin_lines)
     out.append("")
     out.append(f"merged {len(files)} of {len(args.ids)} runs")
+    if args.plain.split():
+        out.append(f"cover points also counted from {len(args.plain.split())} runs without coverage")
     out.extend(f"error: {problem}" for problem in problems)
     with open(os.path.join(args.outdir, "summary.txt"), "w", encoding="utf-8") as summary:
         summary.write("\n".join(out) + "\n")

@@ -76,7 +76,8 @@ log=$out/$id.log
 result=$out/$id.result
 
 mkdir -p "$out"
-[[ ${3:-} == --body ]] || rm -f "$result"
+out=$(cd "$out" && pwd)
+[[ ${3:-} == --body ]] || rm -f "$result" "$out/$id.bins"
 
 # A failure of a test listed in the known-failure list is recorded as KNOWN
 # with the listed reason, so it is reported without failing the run.
@@ -152,9 +153,15 @@ body() {
         echo "FAIL harness build, see $harness_root/$build.$runner.log"
         return 2
       fi
+      # A Verilator run writes its cover-point counts to NAME.bins beside its
+      # coverage data, or beside its record where it is built without coverage.
+      local data=
+      if [[ $runner == verilator ]]; then
+        data=${coverage_dir:-$out}/$id.dat
+      fi
       env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD="$build" TEST="$test" \
         SEED="$seed" SIM="$runner" TOP_BUILD_ROOT="$harness_root" \
-        PLUSARGS="${plusargs[*]}" ${coverage_dir:+COVERAGE_FILE="$coverage_dir/$id.dat"} run
+        PLUSARGS="${plusargs[*]}" ${data:+COVERAGE_FILE="$data"} run
       ;;
     py)
       "$python" "${words[0]}" "$work" "${words[@]:1}"
