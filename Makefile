@@ -61,8 +61,15 @@ HARNESS_OF += delivered_reedsolo.script:xgspon_w64.verilator us_reedsolo.script:
 	us_reedsolo.script:xgpon_w32.verilator
 harness_id = $(word 1,$(subst :, ,$(1)))
 harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
-harnesses_of = $(sort $(foreach pair,$(HARNESS_OF),\
-  $(if $(filter $(call harness_id,$(pair)),$(1)),$(call harness_stamp,$(pair)))))
+# The builds whose tests take longest come first, so that make starts them
+# first. Builds not named here follow in name order.
+HARNESS_ORDER := xgspon_w64.verilator xgpon_w32.verilator xgpon_w64.verilator xgspon_w32.verilator \
+	xgspon_w64.$(SIM_TAG) xgpon_w32.$(SIM_TAG) xgpon_w64.$(SIM_TAG) xgspon_w32.$(SIM_TAG) \
+	range_max.verilator range_min.verilator range_max.$(SIM_TAG) range_min.$(SIM_TAG)
+order_harnesses = $(foreach build,$(HARNESS_ORDER),$(filter $(HARNESS_ROOT)/$(build).stamp,$(1))) \
+  $(filter-out $(foreach build,$(HARNESS_ORDER),$(HARNESS_ROOT)/$(build).stamp),$(1))
+harnesses_of = $(call order_harnesses,$(sort $(foreach pair,$(HARNESS_OF),\
+  $(if $(filter $(call harness_id,$(pair)),$(1)),$(call harness_stamp,$(pair))))))
 $(foreach pair,$(HARNESS_OF),$(if $(filter $(call harness_id,$(pair)),$(ALL_TEST_IDS) $(TEST_IDS)),\
   $(eval $(OUT)/test/$(call harness_id,$(pair)).result: | $(call harness_stamp,$(pair)))))
 HARNESSES := $(call harnesses_of,$(TEST_IDS))
