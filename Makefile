@@ -61,8 +61,17 @@ HARNESS_OF += delivered_reedsolo.script:xgspon_w64.verilator us_reedsolo.script:
 	us_reedsolo.script:xgpon_w32.verilator
 harness_id = $(word 1,$(subst :, ,$(1)))
 harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
-harnesses_of = $(sort $(foreach pair,$(HARNESS_OF),\
-  $(if $(filter $(call harness_id,$(pair)),$(1)),$(call harness_stamp,$(pair)))))
+# The builds whose tests take longest come first, so that make starts them
+# first. Builds not named here follow in name order. The other build of each
+# width starts after the simulator's, so that the first build of that width
+# has usually finished and the compiler cache gives the files they share.
+HARNESS_ORDER := xgspon_w64.verilator xgpon_w32.verilator xgspon_w64.$(SIM_TAG) xgpon_w32.$(SIM_TAG) \
+	xgpon_w64.verilator xgspon_w32.verilator xgpon_w64.$(SIM_TAG) xgspon_w32.$(SIM_TAG) \
+	range_max.verilator range_min.verilator range_max.$(SIM_TAG) range_min.$(SIM_TAG)
+order_harnesses = $(foreach build,$(HARNESS_ORDER),$(filter $(HARNESS_ROOT)/$(build).stamp,$(1))) \
+  $(filter-out $(foreach build,$(HARNESS_ORDER),$(HARNESS_ROOT)/$(build).stamp),$(1))
+harnesses_of = $(call order_harnesses,$(sort $(foreach pair,$(HARNESS_OF),\
+  $(if $(filter $(call harness_id,$(pair)),$(1)),$(call harness_stamp,$(pair))))))
 $(foreach pair,$(HARNESS_OF),$(if $(filter $(call harness_id,$(pair)),$(ALL_TEST_IDS) $(TEST_IDS)),\
   $(eval $(OUT)/test/$(call harness_id,$(pair)).result: | $(call harness_stamp,$(pair)))))
 HARNESSES := $(call harnesses_of,$(TEST_IDS))
@@ -103,14 +112,15 @@ CI_COVERED_IDS := $(filter $(coverage_ci_ids),$(TEST_IDS))
 CI_COVERED_RESULTS := $(addprefix $(COVERAGE_CI_OUT)/test/,$(addsuffix .result,$(CI_COVERED_IDS)))
 CI_TEST_IDS := $(filter-out $(CI_COVERED_IDS),$(TEST_IDS))
 CI_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(CI_TEST_IDS)))
-$(CI_COVERED_RESULTS): $(COVERAGE_CI_RESULT) ;
+$(CI_COVERED_RESULTS): $(COVERAGE_CI_RUNS) ;
 
 # The summary counts results only; a failed harness build fails its tests.
 # make starts the goals in this order, so the long ones go first: the harness
-# builds that most tests wait for, the proofs, which run on one core each, and
-# the coverage runs with their own harness builds.
-ci: $(call harnesses_of,$(CI_TEST_IDS)) $(FORMAL_RESULTS) $(COVERAGE_CI_RESULT) $(CI_COVERED_RESULTS) \
-	$(CI_TEST_RESULTS) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
+# builds that most tests wait for, the coverage runs with their own harness
+# builds, and the proofs, which run on one core each. The coverage record
+# waits for the plain runs of the coverage set as well.
+ci: $(call harnesses_of,$(CI_TEST_IDS)) $(COVERAGE_CI_RUNS) $(FORMAL_RESULTS) $(CI_COVERED_RESULTS) \
+	$(CI_TEST_RESULTS) $(COVERAGE_CI_RESULT) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
 lint: $(LINT_RESULTS)
