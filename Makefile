@@ -40,6 +40,13 @@ export HARNESS_ROOT := $(abspath $(OUT)/top)
 LINT_RESULTS := $(foreach b,$(CHECK_BUILDS),$(OUT)/lint/verilator.$(b).result $(OUT)/lint/slang.$(b).result)
 ELAB_RESULTS := $(foreach b,$(CHECK_BUILDS),$(OUT)/elab/$(b).result)
 
+# the subsystem top with the framing sublayer, at the same configurations
+ONU_RTL_LIST := rtl/hbl_onu.f
+ONU_WRAPPER := syn/hbl_onu_build.sv
+ONU_WRAPPER_TOP := hbl_onu_build
+LINT_RESULTS += $(foreach b,$(CHECK_BUILDS),$(OUT)/lint/verilator.onu_$(b).result $(OUT)/lint/slang.onu_$(b).result)
+ELAB_RESULTS += $(foreach b,$(CHECK_BUILDS),$(OUT)/elab/onu_$(b).result)
+
 # test ids are NAME.RUNNER, longest first; ONLY='rs_%' keeps the matching ones.
 # Verilator runs the whole list, the simulator every unit testbench and the
 # top-level tests named in SIM_LIST, and test-all runs the whole list in both.
@@ -67,7 +74,8 @@ harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
 # has usually finished and the compiler cache gives the files they share.
 HARNESS_ORDER := xgspon_w64.verilator xgpon_w32.verilator xgspon_w64.$(SIM_TAG) xgpon_w32.$(SIM_TAG) \
 	xgpon_w64.verilator xgspon_w32.verilator xgpon_w64.$(SIM_TAG) xgspon_w32.$(SIM_TAG) \
-	range_max.verilator range_min.verilator range_max.$(SIM_TAG) range_min.$(SIM_TAG)
+	range_max.verilator range_min.verilator range_max.$(SIM_TAG) range_min.$(SIM_TAG) \
+	onu_xgspon_w64.verilator onu_xgpon_w32.verilator onu_xgspon_w64.$(SIM_TAG) onu_xgpon_w32.$(SIM_TAG)
 order_harnesses = $(foreach build,$(HARNESS_ORDER),$(filter $(HARNESS_ROOT)/$(build).stamp,$(1))) \
   $(filter-out $(foreach build,$(HARNESS_ORDER),$(HARNESS_ROOT)/$(build).stamp),$(1))
 harnesses_of = $(call order_harnesses,$(sort $(foreach pair,$(HARNESS_OF),\
@@ -145,11 +153,23 @@ $(OUT)/lint/slang.%.result: FORCE
 	$(call record,lint slang $*,$(SLANG) -Werror --top $(WRAPPER_TOP) \
 	  -G BUILD=$(call build_index,$*) -F $(RTL_LIST) $(MACRO_MODELS) $(WRAPPER))
 
+$(OUT)/lint/verilator.onu_%.result: FORCE
+	$(call record,lint verilator onu $*,$(VERILATOR) --lint-only -Wall --top-module $(ONU_WRAPPER_TOP) \
+	  -GBUILD=$(call build_index,$*) -F $(ONU_RTL_LIST) $(MACRO_MODELS) $(ONU_WRAPPER))
+
+$(OUT)/lint/slang.onu_%.result: FORCE
+	$(call record,lint slang onu $*,$(SLANG) -Werror --top $(ONU_WRAPPER_TOP) \
+	  -G BUILD=$(call build_index,$*) -F $(ONU_RTL_LIST) $(MACRO_MODELS) $(ONU_WRAPPER))
+
 # elab: synthesis reads each build with the macro as a black box
 
 $(OUT)/elab/%.result: FORCE
 	$(call record,elab $*,$(call elab_cmd,$(WRAPPER_TOP),$(MACRO_MODELS),$(MACROS),\
 	  -F $(RTL_LIST) $(WRAPPER),BUILD=$(call build_index,$*)))
+
+$(OUT)/elab/onu_%.result: FORCE
+	$(call record,elab onu $*,$(call elab_cmd,$(ONU_WRAPPER_TOP),$(MACRO_MODELS),$(MACROS),\
+	  -F $(ONU_RTL_LIST) $(ONU_WRAPPER),BUILD=$(call build_index,$*)))
 
 # test: one record per list entry and runner
 
