@@ -391,10 +391,12 @@ five to nine times slower than the same run without.
 
 The CI coverage set is every unit testbench and the top-level tests named
 in ``dv/tests_coverage.list``. ``make ci`` builds the Verilator runs of the
-unit testbenches and of the tests marked ``line`` in that list with
+unit testbenches, and of any test marked ``line`` in that list, with
 coverage, in the folder ``build/cov`` and in place of the runs without it.
-Those tests are enough for the line and branch figures. The other tests of
-the list run without coverage and add their cover-point records only. The
+No test is marked, because the unit testbenches alone hit all but nine of
+the line and branch points that the whole set hits, and a coverage build of
+a harness costs far more than the runs on it. The top-level tests of the
+list run without coverage and add their cover-point records only. The
 record ``coverage.result`` merges the data and passes when lines and
 branches of ``rtl/`` each reach 90 % and every cover-point bin of scope
 ``ci`` has a hit (below). A run without data or record, or with one older

@@ -88,9 +88,9 @@ endef
 
 # make ci measures the unit testbenches and the tests of COVERAGE_LIST, and
 # make coverage every Verilator test of the list, in a folder of its own. In
-# make ci only the unit testbenches and the tests marked "line" in the list
-# are built with coverage, which the line and branch figures need, and the
-# other tests of the list add the cover-point records of their plain runs.
+# make ci only the unit testbenches and any test marked "line" in the list
+# are built with coverage, and the other tests of the list add the
+# cover-point records of their plain runs.
 COVERAGE_LIST := dv/tests_coverage.list
 COVERAGE_CI_OUT := $(or $(OUT),build)/cov
 COVERAGE_CI_RUNS := $(COVERAGE_CI_OUT)/runs.done
