@@ -124,7 +124,8 @@ make ci
 ```
 
 It runs `make lint` (Verilator and slang on each of the four builds and
-the two parameter-range configurations), `make test` (unit testbenches,
+the two parameter-range configurations, for `hbl_onu_phy` and for
+`hbl_onu`), `make test` (unit testbenches,
 top-level tests and model checks), `make elab` (synthesis read of each
 configuration, checking for latches, loops and undriven or multiply driven
 nets), `make formal` (the proofs of the frame synchronizer and the grant
@@ -134,20 +135,25 @@ runs every test in `dv/tests.list`, including the top-level tests of the
 parameter-range configurations. The simulator runs every unit testbench
 and the top-level tests named in `dv/tests_sim.list`, one of each kind per
 width, because running the whole list in both would double the CI time for
-little more checking; `make test-all` runs the whole list in both.
+little more checking; `make test-all` runs the whole list in both. The
+eight longest simulator runs at W = 32 whose kind also has a simulator run
+at W = 64 are left to `make test-all` to keep CI within its time:
+`us_random_short_xgpon_w32`, `us_two_per_word_xgpon_w32`, `ds_lof_los_w32`,
+`irq_w32`, `ds_truncation_short_w32`, `reset_mid_traffic_w32`,
+`sync_ctrl_w32` and `tod_resets_w32`. Each still runs in Verilator in CI.
 
-Line and branch coverage slows a Verilator run two to three times, so CI
-makes the Verilator run of every unit testbench and of the tests named in
-`dv/tests_coverage.list` with coverage, in place of a plain run, and
-`make coverage` measures the whole list. The same runs count the cover
-points of the test plan, listed with their scope in
-`dv/cover_points.list`, and the coverage record fails on a bin of its
-scope with no hit. `make mutants` applies each planted fault to a copy and
-runs its unit testbench in the simulator, which tells sources it refuses
-from a failed run, and in CI each fault takes the simulator's passing record
-of its own test as the baseline. A test that fails for a known reason is
-named in `dv/tests_known.list`, reported as KNOWN and listed under known
-issues below.
+Verilator measures line and branch coverage in the runs of every unit
+testbench, which CI builds with coverage in place of a plain run, and `make
+coverage` measures the whole list. The top-level tests named in
+`dv/tests_coverage.list` run plain in CI and, like every harness run, count
+the cover points of the test plan, listed with their scope in
+`dv/cover_points.list`. The coverage record fails on a figure below 90 % or
+a bin of its scope with no hit. `make mutants` applies each planted fault to
+a copy and runs its unit testbench in the simulator, which tells sources it
+refuses from a failed run, and in CI each fault takes the simulator's
+passing record of its own test as the baseline. A test that fails for a
+known reason is named in `dv/tests_known.list`, reported as KNOWN and listed
+under known issues below.
 
 `make synth` synthesizes the four builds, and `make pnr` lays out the
 whole block of each build (`make pnr-gate` runs each routed netlist from
