@@ -165,7 +165,7 @@ module hbl_xgtc #(
 
   // registers
 
-  // read by the bandwidth map and the upstream framer once they are built
+  // read by the bandwidth map and the upstream framer once they are connected
   /* verilator lint_off UNUSEDSIGNAL */
   hbl_alloc_entry_t [Cfg.alloc_ids-1:0] alloc_table;
   logic [hbl_xgtc_regs_pkg::FEC_PROFILES-1:0] fec_on;
@@ -223,7 +223,7 @@ module hbl_xgtc #(
       .ploam_tx_count  (ploam_tx_count)
   );
 
-  // bandwidth map and upstream, not yet built: no grant, payload or request
+  // bandwidth map and upstream, not yet connected: no grant, payload or request
 
   assign bwmap_events    = '0;
   assign ploam_tx_count  = '0;
