@@ -193,11 +193,11 @@ commits given under CI time.
 | `ID` reads 0x4842 and release 1.0.1, `BUILD` the configuration, at the four builds tested | passed | passed | `make test ONLY='regs_id%'` |
 | parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures, random register accesses with the build's limits | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_% regs_%_range_min.%'` |
 | parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_% regs_%_range_max.%'` |
-| planted faults (the 74 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs), each run against its unit testbench in the simulator | 70 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 1 survivor waived with its reason (M69) | | `make mutants` |
+| planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 82 killed, 4 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
-| RTL line and branch coverage, and the test plan's cover points, over the unit testbenches and the 35 tests of `dv/tests_coverage.list`, both harness widths merged | 99.8 % of line points (836 of 838), 100 % of branch points (778 of 778), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
-| the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue) | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
+| RTL line and branch coverage over the unit testbenches, and the test plan's cover points over them and the 35 tests of `dv/tests_coverage.list` (framing sublayer included) | 99.4 % of line points (1,121 of 1,128), 99.7 % of branch points (1,288 of 1,292), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
+| the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue), measured on release 1.0's RTL and not rerun on 1.0.1 | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
@@ -289,39 +289,51 @@ and `make coverage` can also be run on their own.
 
 ### CI time
 
-`.ci/run` on a clean clone with an empty HOME and no compiler cache carried
-over, at commit db26909, ended with 398 passed, 0 failed and 1 known failure
-in 26.0 minutes (1,562 s) on eight cores. A two-job run (`JOBS=2`, pinned to
-two cores while the other six ran `make coverage`) of commit c62328d, which
-differs from db26909 in documents only, ended with the same counts in 98.2
-minutes (5,892 s). In the two-job run the longest grant-scheduler proof
-task took 63 s and the longest synchronizer task 84 s, against the 300 s
-limit of a task. The later commits change documents, and three of them
-share repeated testbench and model code without changing a check or a
-stimulus. The 16 runs that use that code (the model checks, the register,
-time-of-day reset and some downstream and upstream tests) were rerun after
-them and pass.
+A two-job run of `.ci/run` (`JOBS=2`, pinned to two cores with `taskset`,
+on a clean clone with an empty HOME and no compiler cache carried over) of
+commit ae4b95d took 92.2 minutes (5,531 s) and ended with 467 passed and 1
+failed. The one failure was the planted-fault record: row M21 reported its
+line gone, because the PSync loss fix rewrote that line of the frame
+synchronizer. The row was removed and replaced by M104, which is killed.
+The rest of the machine was idle for the first 58 minutes of the run. After
+that, on the other six cores, the new planted faults of the framing
+sublayer ran (a few minutes of one or two cores) and one equivalence proof
+ran for about ten minutes on four cores. The eight-core time of the final
+commit is given below when measured.
 
-The checks take about 12,300 CPU-seconds, read from the processor times
-that every test and harness log ends with in the eight-core run: 3,200 in
-plain Verilator runs (187), 2,800 in the Verilator runs of the coverage set
-with coverage (65) and 680 in its two harness builds, 2,050 in the simulator
-(105 runs), 1,950 in the other ten harness builds, about 650 in the proofs,
-about 400 in the 74 planted faults and about 400 in lint and elaboration.
-The planted faults took about 2,550 before they moved to the simulator.
+The checks of that run take about 10,900 CPU-seconds, read from the
+processor times that every test and harness log ends with: 3,980 in plain
+Verilator runs (237), 1,630 in the Verilator runs of the unit testbenches
+with coverage (50), 2,070 in the simulator (121 runs), 1,990 in the 14
+harness builds, 180 in the model-check scripts, about 500 in the proofs,
+and the rest in the planted faults, lint and elaboration. Of these, the
+framing sublayer's tests and harness builds take about 1,380 (its unit
+testbenches 780, the `hbl_onu` harness builds 310 and its tests 300).
+
+Against release 1.0 (12,300 CPU-seconds, 98.2 minutes on two cores beside
+other work), the coverage runs lost the Galois-field counters of the
+packages and the second harness build of each width now starts after the
+first, so the compiler cache serves it. The two top-level coverage builds
+are gone from CI, because the unit testbenches alone give the line and
+branch figures, and the eight longest simulator runs at W = 32 moved to
+`make test-all` (named under Build and test). The Python checks build the
+HEC code on a field computed in Python, which saves 15 s of JIT build in
+every run.
 
 ## Known issues
 
-- A two-job CI run takes 98 minutes, against the aim of well under 75, and
-  eight cores take 26 (see CI time). Running the planted faults in the
-  simulator and building the unit testbenches and range harnesses more
-  cheaply took about 2,600 CPU-seconds off a run that took 130 minutes
-  before, but the checks still take about 12,300. The next cut that keeps every check is
-  in the coverage set: its Verilator runs with coverage take five to nine
-  times the CPU of plain runs (2,800 CPU-seconds in 65 runs), while the
-  harness's cover-point bins are counted in plain runs as well, so only the
-  runs that the line and branch figures need would keep the coverage build.
-  Why the coverage build is that slow has not been measured.
+- A two-job CI run takes 92 minutes, against the target of 60 (see CI
+  time). This is the second attempt at the target, after the coverage
+  rework and the simulator list cut, and the framing sublayer's tests and
+  harness builds added about 11 minutes of it. Why a coverage run cost five
+  to nine times a plain one was measured: 92,000 of the 105,000 counter
+  increments of the coverage harness went to points in package functions
+  (the Galois-field multiplies of the RS decoder), which Verilator never
+  writes to the data, and one file of the W = 32 coverage harness took 156 s
+  to compile at -O2. The next cuts that keep every check: the simulator's
+  top-level runs cost three to six times their Verilator runs, the 14
+  harness builds take about 2,000 CPU-seconds, and `delivered_reedsolo`
+  reruns `ds_uncorrectable` with a dump where it could read the test's own.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
@@ -361,13 +373,23 @@ The planted faults took about 2,550 before they moved to the simulator.
   the stop.
 - The mutant table's first 30 rows were written to the table before any
   mutant ran, but the first runs of each of those batches started before the
-  table was committed. The later rows were committed before they ran. Row
-  M69 survives and is waived: the count of data words left in a codeword is
-  read only while the burst has FEC and is loaded with the FEC flag, so the
-  fault cannot be seen, but its equivalence proof did not finish in time.
-  The equivalence of M32 is proved one partition at a time by the SAT
-  solver of Yosys, which takes undefined values as free instead of
-  propagating them as the proofs of M49 and M54 do.
+  table was committed. The later rows were committed before they ran, except
+  M101 to M103 of the framing sublayer's register block, which were drawn
+  and run one after another (M101 and M102 did not build) and committed
+  together after M103 was killed, and M100, which was removed as not
+  building without a run, because it ties an instance output to zero as
+  M99, M101 and M102 do. The draw's stuck-at-zero operator keeps choosing
+  such connections. M83, M84 and M87 were first drawn against the test of
+  the width at which their line is never built or reached; their test was
+  corrected to the other width, where each is killed. Row M69 survives and
+  is waived: the count of data words left in a codeword is read only while
+  the burst has FEC and is loaded with the FEC flag, so the fault cannot be
+  seen, but its equivalence proof did not finish in time. Row M92 survives
+  and is waived with its reason in `dv/mutants/waivers.tsv`, which now holds
+  the table's limit of two. The equivalence of M32 and M96 is proved one
+  partition at a time by the SAT solver of Yosys, which takes undefined
+  values as free instead of propagating them as the proofs of M49 and M54
+  do, and M96's proof leaves the bandwidth map's FIFO out as a black box.
 - When the line domain enters reset, the APB side ends an access at once
   from an asynchronously asserted flag that drives `pready` and `pslverr`,
   and the APB-side clock-stop force gates `tx_en` with no line clock edge.
