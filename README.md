@@ -298,8 +298,12 @@ synchronizer. The row was removed and replaced by M104, which is killed.
 The rest of the machine was idle for the first 58 minutes of the run. After
 that, on the other six cores, the new planted faults of the framing
 sublayer ran (a few minutes of one or two cores) and one equivalence proof
-ran for about ten minutes on four cores. The eight-core time of the final
-commit is given below when measured.
+ran for about ten minutes on four cores. On eight cores `.ci/run` of
+commit 525dca7 (the same checks, with the mutant table as it is now) ended
+with 468 passed and 0 failed in 26.1 minutes (1,566 s); two cores of the
+eight ran the simulator runs of `ds_los_at_psync` for four minutes of it.
+The later commits add those two simulator runs to `dv/tests_sim.list` (both
+pass, 53 s at W = 32) and change documents.
 
 The checks of that run take about 10,900 CPU-seconds, read from the
 processor times that every test and harness log ends with: 3,980 in plain
@@ -322,8 +326,8 @@ every run.
 
 ## Known issues
 
-- A two-job CI run takes 92 minutes, against the target of 60 (see CI
-  time). This is the second attempt at the target, after the coverage
+- A two-job CI run takes 92 minutes, against the target of 60, and eight
+  cores take 26 (see CI time). This is the second attempt at the target, after the coverage
   rework and the simulator list cut, and the framing sublayer's tests and
   harness builds added about 11 minutes of it. Why a coverage run cost five
   to nine times a plain one was measured: 92,000 of the 105,000 counter
