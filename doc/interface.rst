@@ -652,12 +652,16 @@ is 125 µs long: 38,880 words in XGS-PON and 9,720 words in XG-PON.
 Grant descriptor
 ~~~~~~~~~~~~~~~~
 
-.. list-table:: ``hbl_grant_req_t`` (110 bits, listed from the most significant field)
+.. list-table:: ``hbl_grant_req_t`` (111 bits, listed from the most significant field)
    :header-rows: 1
 
    * - Field
      - Bits
      - Meaning
+   * - ``start_ref``
+     - 1
+     - start reference: 0 when ``start`` marks the first preamble bit, 1
+       when it marks the first bit after the delimiter
    * - ``tag``
      - 8
      - returned with every response to the grant

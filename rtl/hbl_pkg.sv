@@ -277,6 +277,7 @@ package hbl_pkg;
   } hbl_grant_status_e;
 
   typedef struct packed {
+    logic                      start_ref;
     logic [7:0]                tag;
     logic [7:0]                sfc_low;
     logic [15:0]               start;

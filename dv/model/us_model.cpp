@@ -74,6 +74,7 @@ constexpr unsigned kLengthLsb = 62;
 constexpr unsigned kStartLsb = 78;
 constexpr unsigned kSfcLowLsb = 94;
 constexpr unsigned kTagLsb = 102;
+constexpr unsigned kStartRefLsb = 110;
 
 }  // namespace
 
@@ -121,6 +122,7 @@ std::array<uint32_t, 4> UsGrant::pack() const {
   put_field(words, kStartLsb, 16, start);
   put_field(words, kSfcLowLsb, 8, sfc_low);
   put_field(words, kTagLsb, 8, tag);
+  put_field(words, kStartRefLsb, 1, start_ref);
   return words;
 }
 
@@ -133,6 +135,7 @@ UsGrant UsGrant::unpack(const std::array<uint32_t, 4>& words) {
   grant.start = unsigned(field(words, kStartLsb, 16));
   grant.sfc_low = unsigned(field(words, kSfcLowLsb, 8));
   grant.tag = unsigned(field(words, kTagLsb, 8));
+  grant.start_ref = field(words, kStartRefLsb, 1);
   return grant;
 }
 

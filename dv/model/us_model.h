@@ -72,6 +72,7 @@ struct UsGrant {
   unsigned tag = 0;
   unsigned sfc_low = 0;
   unsigned start = 0;
+  bool start_ref = false;
   unsigned length = 0;
   unsigned profile = 0;
   bool fec_on = false;

@@ -188,7 +188,7 @@ class HarnessCore {
     constexpr unsigned kLanes = 2 * HBL_W / 32;
     top->tx_strobe = us_inputs.tx_strobe;
     top->grant_req_valid = us_inputs.grant_req_valid;
-    put_words(top->grant_req, us_inputs.grant_req, 110);
+    put_words(top->grant_req, us_inputs.grant_req, 111);
     top->s_axis_tvalid = us_inputs.s_axis_tvalid;
     put_words(top->s_axis_tdata, us_inputs.s_axis_tdata, 2 * HBL_W);
     top->s_axis_tkeep = us_inputs.s_axis_tkeep & ((1U << kLanes) - 1);

@@ -53,7 +53,7 @@ struct XgemStreamBeat {
 struct LineInputs {
   bool tx_strobe = false;
   bool grant_req_valid = false;
-  std::array<uint32_t, 4> grant_req{};  // hbl_grant_req_t, 110 bits
+  std::array<uint32_t, 4> grant_req{};  // hbl_grant_req_t, 111 bits
   bool s_axis_tvalid = false;
   std::array<uint32_t, 4> s_axis_tdata{};  // 2W bits
   uint32_t s_axis_tkeep = 0;               // 2W/32 bits
