@@ -10,7 +10,8 @@ module tb_onu
     localparam int unsigned GrantReqBits = $bits(hbl_grant_req_t),
     localparam int unsigned GrantRspBits = $bits(hbl_grant_rsp_t),
     localparam int unsigned XgemTuserBits = $bits(hbl_xgtc_pkg::hbl_xgem_tuser_t),
-    localparam int unsigned SduTuserBits = $bits(hbl_xgtc_pkg::hbl_sdu_tuser_t)
+    localparam int unsigned SduTuserBits = $bits(hbl_xgtc_pkg::hbl_sdu_tuser_t),
+    localparam int unsigned SduReqBits = $bits(hbl_xgtc_pkg::hbl_sdu_req_t)
 ) (
     input  logic                     clk_line,
     input  logic                     rst_line_n,
@@ -41,6 +42,28 @@ module tb_onu
     output logic [          W/8-1:0] m_xgem_tkeep,
     output logic                     m_xgem_tlast,
     output logic [XgemTuserBits-1:0] m_xgem_tuser,
+    // SDU source
+    output logic                     sdu_req_valid,
+    input  logic                     sdu_req_ready,
+    output logic [   SduReqBits-1:0] sdu_req,
+    input  logic                     s_sdu_tvalid,
+    output logic                     s_sdu_tready,
+    input  logic [          UsW-1:0] s_sdu_tdata,
+    input  logic [        UsW/8-1:0] s_sdu_tkeep,
+    input  logic                     s_sdu_tlast,
+    input  logic [ SduTuserBits-1:0] s_sdu_tuser,
+    input  logic                     dying_gasp,
+    // the grant and payload link inside hbl_onu, for the monitors
+    output logic                     link_grant_valid,
+    output logic                     link_grant_ready,
+    output logic [ GrantReqBits-1:0] link_grant,
+    output logic                     link_rsp_valid,
+    output logic [ GrantRspBits-1:0] link_rsp,
+    output logic                     link_us_tvalid,
+    output logic                     link_us_tready,
+    output logic [          UsW-1:0] link_us_tdata,
+    output logic [      UsLanes-1:0] link_us_tkeep,
+    output logic                     link_us_tlast,
     output logic                     pps,
     output logic [             47:0] tod_sec,
     output logic [             29:0] tod_ns,
@@ -60,11 +83,22 @@ module tb_onu
 );
 
   hbl_xgtc_pkg::hbl_xgem_tuser_t xgem_tuser;
-  hbl_xgtc_pkg::hbl_sdu_req_t    sdu_req;
-  logic                          sdu_req_valid;
-  logic                          s_sdu_tready;
+  hbl_xgtc_pkg::hbl_sdu_req_t    sdu_req_struct;
 
-  assign m_xgem_tuser    = XgemTuserBits'(xgem_tuser);
+  assign m_xgem_tuser     = XgemTuserBits'(xgem_tuser);
+  assign sdu_req          = SduReqBits'(sdu_req_struct);
+
+  // monitor taps on the link between the two blocks
+  assign link_grant_valid = u_dut.grant_req_valid;
+  assign link_grant_ready = u_dut.grant_req_ready;
+  assign link_grant       = GrantReqBits'(u_dut.grant_req);
+  assign link_rsp_valid   = u_dut.grant_rsp_valid;
+  assign link_rsp         = GrantRspBits'(u_dut.grant_rsp);
+  assign link_us_tvalid   = u_dut.us_tvalid;
+  assign link_us_tready   = u_dut.us_tready;
+  assign link_us_tdata    = u_dut.us_tdata;
+  assign link_us_tkeep    = u_dut.us_tkeep;
+  assign link_us_tlast    = u_dut.us_tlast;
 
   // unused harness ports
   assign m_axis_tvalid   = 1'b0;
@@ -97,15 +131,15 @@ module tb_onu
       .m_xgem_tlast (m_xgem_tlast),
       .m_xgem_tuser (xgem_tuser),
       .sdu_req_valid(sdu_req_valid),
-      .sdu_req_ready(1'b0),
-      .sdu_req      (sdu_req),
-      .s_sdu_tvalid (1'b0),
+      .sdu_req_ready(sdu_req_ready),
+      .sdu_req      (sdu_req_struct),
+      .s_sdu_tvalid (s_sdu_tvalid),
       .s_sdu_tready (s_sdu_tready),
-      .s_sdu_tdata  ('0),
-      .s_sdu_tkeep  ('0),
-      .s_sdu_tlast  (1'b0),
-      .s_sdu_tuser  (hbl_xgtc_pkg::hbl_sdu_tuser_t'(SduTuserBits'(0))),
-      .dying_gasp   (1'b0),
+      .s_sdu_tdata  (s_sdu_tdata),
+      .s_sdu_tkeep  (s_sdu_tkeep),
+      .s_sdu_tlast  (s_sdu_tlast),
+      .s_sdu_tuser  (hbl_xgtc_pkg::hbl_sdu_tuser_t'(s_sdu_tuser)),
+      .dying_gasp   (dying_gasp),
       .pclk         (pclk),
       .presetn      (presetn),
       .paddr        (paddr),
@@ -120,13 +154,5 @@ module tb_onu
       .pslverr      (pslverr),
       .irq          (irq)
   );
-
-  // the SDU source is tied idle, so the subsystem must never ask it
-  always_ff @(posedge clk_line) begin
-    if (rst_line_n) begin
-      assert (!sdu_req_valid && !s_sdu_tready)
-      else $error("SDU source port active with the upstream half not built");
-    end
-  end
 
 endmodule

@@ -47,6 +47,9 @@ uint64_t width_mask() { return HBL_W == 64 ? ~0ULL : ((1ULL << HBL_W) - 1); }
 
 #ifdef HBL_ONU
 constexpr uint32_t kPaddrMask = 0x1FFF;
+// hbl_sdu_tuser_t: occupancy and fragment-start flags, 24-bit occupancy,
+// 16-bit Port-ID, 14-bit length, SDU end
+constexpr unsigned kSduTuserBits = 57;
 #else
 constexpr uint32_t kPaddrMask = 0xFFF;
 #endif
@@ -67,6 +70,21 @@ void put_words(T& port, const std::array<uint32_t, 4>& words, unsigned bits) {
     }
   }
 }
+
+#ifdef HBL_ONU
+template <typename T>
+std::array<uint32_t, 4> get_words(const T& port, unsigned bits) {
+  std::array<uint32_t, 4> words{};
+  if constexpr (std::is_integral_v<T>) {
+    const uint64_t value = static_cast<uint64_t>(port);
+    words[0] = uint32_t(value);
+    words[1] = uint32_t(value >> 32);
+  } else {
+    for (unsigned i = 0; i < (bits + 31) / 32; ++i) words[i] = port[i];
+  }
+  return words;
+}
+#endif
 
 }  // namespace
 
@@ -193,6 +211,15 @@ class HarnessCore {
     put_words(top->s_axis_tdata, us_inputs.s_axis_tdata, 2 * HBL_W);
     top->s_axis_tkeep = us_inputs.s_axis_tkeep & ((1U << kLanes) - 1);
     top->s_axis_tlast = us_inputs.s_axis_tlast;
+#ifdef HBL_ONU
+    top->sdu_req_ready = us_inputs.sdu_req_ready;
+    top->s_sdu_tvalid = us_inputs.s_sdu_tvalid;
+    put_words(top->s_sdu_tdata, us_inputs.s_sdu_tdata, 2 * HBL_W);
+    top->s_sdu_tkeep = us_inputs.s_sdu_tkeep & ((1U << (2 * HBL_W / 8)) - 1);
+    top->s_sdu_tlast = us_inputs.s_sdu_tlast;
+    put_words(top->s_sdu_tuser, {us_inputs.s_sdu_tuser[0], us_inputs.s_sdu_tuser[1], 0, 0}, kSduTuserBits);
+    top->dying_gasp = us_inputs.dying_gasp;
+#endif
   }
 
   LineOutputs sample_outputs() const {
@@ -208,6 +235,21 @@ class HarnessCore {
     out.tod_sec = top->tod_sec;
     out.tod_ns = top->tod_ns;
     out.line_active = top->line_active;
+#ifdef HBL_ONU
+    out.link.grant_valid = top->link_grant_valid;
+    out.link.grant_ready = top->link_grant_ready;
+    out.link.grant = get_words(top->link_grant, 111);
+    out.link.rsp_valid = top->link_rsp_valid;
+    out.link.rsp = top->link_rsp;
+    out.link.us_tvalid = top->link_us_tvalid;
+    out.link.us_tready = top->link_us_tready;
+    out.link.us_tdata = get_words(top->link_us_tdata, 2 * HBL_W);
+    out.link.us_tkeep = top->link_us_tkeep;
+    out.link.us_tlast = top->link_us_tlast;
+    out.link.sdu_req_valid = top->sdu_req_valid;
+    out.link.sdu_req = top->sdu_req;
+    out.link.s_sdu_tready = top->s_sdu_tready;
+#endif
     out.inputs = us_inputs;
     return out;
   }
@@ -389,6 +431,15 @@ Harness::Harness(int argc, char** argv) : core_(std::make_unique<HarnessCore>())
   zero_port(top.s_axis_tdata);
   zero_port(top.s_axis_tkeep);
   top.s_axis_tlast = 0;
+#ifdef HBL_ONU
+  top.sdu_req_ready = 0;
+  top.s_sdu_tvalid = 0;
+  zero_port(top.s_sdu_tdata);
+  top.s_sdu_tkeep = 0;
+  top.s_sdu_tlast = 0;
+  zero_port(top.s_sdu_tuser);
+  top.dying_gasp = 0;
+#endif
   top.paddr = 0;
   top.psel = 0;
   top.penable = 0;

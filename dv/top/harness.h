@@ -58,6 +58,33 @@ struct LineInputs {
   std::array<uint32_t, 4> s_axis_tdata{};  // 2W bits
   uint32_t s_axis_tkeep = 0;               // 2W/32 bits
   bool s_axis_tlast = false;
+  // SDU source and dying gasp (subsystem harness only)
+  bool sdu_req_ready = false;
+  bool s_sdu_tvalid = false;
+  std::array<uint32_t, 4> s_sdu_tdata{};  // 2W bits
+  uint32_t s_sdu_tkeep = 0;               // 2W/8 bits
+  bool s_sdu_tlast = false;
+  std::array<uint32_t, 2> s_sdu_tuser{};  // hbl_sdu_tuser_t
+  bool dying_gasp = false;
+};
+
+// The grant and payload link between the PHY and the framing sublayer inside
+// hbl_onu, and the SDU request port, as sampled at one line clock edge
+// (subsystem harness only).
+struct OnuLink {
+  bool grant_valid = false;
+  bool grant_ready = false;
+  std::array<uint32_t, 4> grant{};  // hbl_grant_req_t
+  bool rsp_valid = false;
+  uint32_t rsp = 0;  // hbl_grant_rsp_t
+  bool us_tvalid = false;
+  bool us_tready = false;
+  std::array<uint32_t, 4> us_tdata{};  // 2W bits
+  uint32_t us_tkeep = 0;               // 2W/32 bits
+  bool us_tlast = false;
+  bool sdu_req_valid = false;
+  uint32_t sdu_req = 0;  // hbl_sdu_req_t
+  bool s_sdu_tready = false;
 };
 
 // Upstream and time-of-day outputs as sampled at one line clock edge, the
@@ -74,6 +101,7 @@ struct LineOutputs {
   uint64_t tod_sec = 0;
   uint32_t tod_ns = 0;
   bool line_active = false;
+  OnuLink link;
   LineInputs inputs;
 };
 
