@@ -61,7 +61,9 @@ SV_PATHS := $(foreach f,$(SV_SRCS),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
 
 # model sources that carry no main() of their own
 MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev/null 2>/dev/null | grep -v '^/dev/null')
-CPP_SRCS := $(if $(ONU_TB),$(wildcard $(TB_DIR)/*.cpp) $(TOP_DIR)/harness.cpp $(TOP_DIR)/cover_points.cpp,\
+# the subsystem harness also runs the PHY's time-of-day tests, which need no
+# port of the PHY that hbl_onu hides
+CPP_SRCS := $(if $(ONU_TB),$(wildcard $(TB_DIR)/*.cpp) $(addprefix $(TOP_DIR)/,harness.cpp cover_points.cpp test_tod.cpp),\
   $(wildcard $(TOP_DIR)/*.cpp)) $(MODEL_SRCS)
 CPP_HDRS := $(wildcard $(TB_DIR)/*.h $(TOP_DIR)/*.h $(REPO)/dv/model/*.h $(REPO)/sw/*.h)
 
