@@ -1,0 +1,268 @@
+#ifndef HBL_DV_MODEL_XGTC_US_MODEL_H
+#define HBL_DV_MODEL_XGTC_US_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hbl_model.h"
+#include "us_model.h"
+#include "xgtc_model.h"
+
+namespace hbl_model {
+namespace xgtc {
+
+// upstream constants
+
+constexpr unsigned kTconts = 32;
+constexpr uint32_t kMaxOccupancy = (uint32_t(1) << 24) - 1;
+constexpr unsigned kSourceLatencyMax = 40;  // S of the ISSUE_LEAD figures
+constexpr unsigned kPloamWords = kPloamBytes / 4;
+
+// DBRu CRC-8, x^8 + x^2 + x + 1, no preset and no inversion
+uint8_t dbru_crc8(uint32_t occupancy);
+uint32_t dbru_word(uint32_t occupancy);
+uint32_t us_header_word(uint32_t onu_id, uint32_t ind);
+
+// one allocation of an issued burst, in map order (hbl_xgtc_alloc_t)
+struct UsAllocation {
+  unsigned tcont = 0;
+  bool dbru = false;
+  bool ploamu = false;
+  uint32_t grant_size = 0;
+};
+
+bool dbru_sent(const UsAllocation& allocation);
+// XGEM byte budget of the allocation's request
+uint32_t xgem_budget(const UsAllocation& allocation);
+// 1 + 12 P + sum of GrantSize + 1, P from the first allocation
+uint32_t packet_words(const std::vector<UsAllocation>& allocations);
+
+// SDU source: the SoC's queue manager
+
+struct Sdu {
+  uint64_t id = 0;  // per source, from 0 in creation order
+  unsigned tcont = 0;
+  uint32_t port_id = 0;
+  std::vector<uint8_t> bytes;
+};
+
+struct SduFragment {
+  uint32_t port_id = 0;
+  uint32_t length = 0;  // the descriptor's length
+  bool sdu_end = false;
+  std::vector<uint8_t> bytes;  // as sent, fewer than length when ended early
+  uint64_t sdu_id = 0;
+  uint32_t offset = 0;  // of its first byte in the SDU
+};
+
+struct SduAnswer {
+  uint64_t sequence = 0;  // request count since construction
+  unsigned tcont = 0;
+  uint32_t budget = 0;
+  uint32_t occupancy = 0;
+  std::vector<SduFragment> fragments;
+  uint64_t accepted = 0;       // cycle at which the request was taken
+  uint64_t first_offered = 0;  // cycle at which its first beat was first offered
+  uint64_t last_taken = 0;
+  bool delivered = false;  // its TLAST beat was taken
+  bool dropped = false;    // cancelled by a line reset
+};
+
+// budget-dependent SDU sizes, applied to the new SDU that a request ends with
+enum class SduShape {
+  kRandom,      // sizes from the T-CONT's range
+  kExact,       // the answer fills the budget exactly
+  kLeave4,      // 4 bytes of the budget left
+  kLeave8,      // 8 bytes left
+  kLarger,      // an SDU larger than what is left, cut and resumed
+};
+
+struct TcontSource {
+  bool empty = false;         // never holds an SDU
+  uint32_t min_size = 1;
+  uint32_t max_size = kMaxPli;
+  std::vector<uint32_t> port_ids{1};
+  unsigned backlog = 4;       // SDUs kept queued by random refill
+};
+
+struct SduSourceOptions {
+  unsigned width = 64;  // W, the stream is 2W bits
+  unsigned latency_min = 1;
+  unsigned latency_max = kSourceLatencyMax;
+  std::array<TcontSource, kTconts> tconts{};
+  bool mute = false;          // takes requests and never answers
+  bool break_budget = false;  // each answer runs one SDU past its budget
+  SduShape shape = SduShape::kRandom;
+  double short_end_rate = 0;  // an answer's last fragment ends early
+  uint64_t seed = 1;
+};
+
+// what the source drives at an edge
+struct SduBeat {
+  bool valid = false;
+  std::array<uint32_t, 4> words{};  // words[0] in bits 2W-1 to 2W-32
+  uint32_t keep = 0;                // bit 2W/8-1 for the first byte
+  bool last = false;
+  uint64_t tuser = 0;               // hbl_sdu_tuser_t, 57 bits
+  // the same as a 2W-bit value, low half for W = 32
+  uint64_t data_high(unsigned width) const;
+  uint64_t data_low(unsigned width) const;
+};
+
+uint64_t sdu_tuser(bool occupancy_beat, bool frag_start, uint32_t occupancy, const SduFragment* fragment);
+
+class SduSource {
+ public:
+  explicit SduSource(const SduSourceOptions& options);
+  SduSourceOptions& options() { return options_; }
+
+  // a test's own SDU, queued behind the T-CONT's others
+  void push_sdu(unsigned tcont, uint32_t port_id, std::vector<uint8_t> bytes);
+  // a random SDU of the given length
+  void push_sdu(unsigned tcont, uint32_t port_id, uint32_t length);
+
+  // cycle interface: a request taken at an edge, the beat offered at an
+  // edge, and that beat taken there
+  bool request_ready(uint64_t cycle) const;
+  void request(uint64_t cycle, unsigned tcont, uint32_t budget);
+  SduBeat beat(uint64_t cycle);
+  void taken(uint64_t cycle);
+  // the line domain entered reset: requests and undelivered beats are dropped
+  void line_reset();
+
+  // records
+  const std::vector<SduAnswer>& answers() const { return answers_; }
+  // SDUs whose last fragment was in a delivered answer, per T-CONT, in order
+  const std::vector<Sdu>& completed(unsigned tcont) const { return completed_[tcont]; }
+  // SDUs lost to a line reset, partly given or not
+  const std::vector<uint64_t>& lost() const { return lost_; }
+  size_t pending() const { return queue_.size(); }
+
+ private:
+  struct Queued {
+    Sdu sdu;
+    uint32_t given = 0;  // bytes handed out in fragments
+  };
+  struct Flight {
+    size_t answer;  // index in answers_
+    uint64_t start;
+    std::vector<SduBeat> beats;
+    size_t next = 0;
+  };
+
+  Sdu make_sdu(unsigned tcont, uint32_t length);
+  void refill(unsigned tcont);
+  SduAnswer answer(unsigned tcont, uint32_t budget);
+  std::vector<SduBeat> beats_of(const SduAnswer& answer) const;
+
+  SduSourceOptions options_;
+  std::mt19937_64 rng_;
+  uint64_t next_id_ = 0;
+  std::array<std::deque<Queued>, kTconts> queues_;
+  std::vector<SduAnswer> answers_;
+  std::deque<Flight> queue_;
+  uint64_t free_from_ = 0;  // first edge at which the next answer may start
+  std::array<std::vector<Sdu>, kTconts> completed_;
+  std::array<std::vector<Sdu>, kTconts> open_;  // SDUs with fragments given, per T-CONT
+  std::vector<uint64_t> lost_;
+};
+
+// packet predictor: the framer's packet from its inputs
+
+struct UsPacketInputs {
+  std::vector<UsAllocation> allocations;
+  std::vector<const SduAnswer*> answers;  // one per allocation
+  uint32_t onu_id = 0;
+  bool onu_id_valid = false;
+  uint32_t ind = 0;  // IND register, 9 bits
+  bool dying_gasp = false;
+  const std::deque<PloamMessage>* ploam_fifo = nullptr;  // head first
+  PloamMessage default_ploam{};
+};
+
+struct UsPacketPrediction {
+  std::vector<uint32_t> words;
+  bool ploam_from_fifo = false;  // the FIFO's head is taken
+  bool ploam_default = false;
+  unsigned budget_cuts = 0;
+};
+
+UsPacketPrediction predict_packet(const UsPacketInputs& inputs);
+
+// OLT burst receiver
+
+struct UsXgemSeen {
+  uint32_t word = 0;  // packet word of its header
+  XgemHeader header;
+  uint32_t hec_flips = 0;
+  std::vector<uint8_t> payload;  // PLI bytes
+};
+
+struct UsAllocationSeen {
+  UsAllocation allocation;
+  bool dbru = false;
+  uint32_t occupancy = 0;
+  bool crc_ok = true;
+  std::vector<UsXgemSeen> frames;  // idle frames included
+  unsigned idle_frames = 0;
+  uint32_t remainder = 0;  // bytes after the last frame, under 8
+};
+
+struct UsBurstRecord {
+  bool preamble_ok = true;
+  bool delimiter_ok = true;
+  unsigned codewords = 0;
+  unsigned bad_codewords = 0;
+  std::vector<uint32_t> words;  // descrambled packet, parity stripped
+  bool header_ok = false;
+  uint32_t onu_id = 0;
+  uint32_t ind = 0;
+  bool ploam = false;
+  PloamMessage ploam_message{};
+  std::vector<UsAllocationSeen> allocations;
+  uint32_t bip = 0;
+  bool bip_ok = false;
+  std::vector<std::string> errors;
+  bool ok() const { return errors.empty(); }
+};
+
+struct ReceivedSdu {
+  uint32_t port_id = 0;
+  std::vector<uint8_t> bytes;
+};
+
+class OltReceiver {
+ public:
+  OltReceiver() = default;
+  // bits from the first preamble bit, at least the burst's length
+  UsBurstRecord burst(const BitString& bits, const UsGrant& grant, const UsProfile& profile,
+                      const std::vector<UsAllocation>& allocations);
+  // parse an already descrambled packet, for tests that compare words
+  UsBurstRecord packet(const std::vector<uint32_t>& words, const std::vector<UsAllocation>& allocations);
+
+  const std::vector<ReceivedSdu>& sdus(unsigned tcont) const { return sdus_[tcont]; }
+  // bytes of an SDU begun and not ended, per T-CONT
+  const std::vector<uint8_t>& partial(unsigned tcont) const { return partial_[tcont].bytes; }
+  // forget partial SDUs, as after a lost burst or a line reset
+  void drop_partial();
+  uint64_t bursts() const { return bursts_; }
+  uint64_t errors() const { return errors_; }
+
+ private:
+  void reassemble(unsigned tcont, const UsXgemSeen& frame, UsBurstRecord& record);
+
+  std::array<std::vector<ReceivedSdu>, kTconts> sdus_;
+  std::array<ReceivedSdu, kTconts> partial_;
+  std::array<bool, kTconts> open_{};
+  uint64_t bursts_ = 0;
+  uint64_t errors_ = 0;
+};
+
+}  // namespace xgtc
+}  // namespace hbl_model
+
+#endif
