@@ -1,11 +1,15 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <random>
 #include <string>
+#include <utility>
 
 #include "hbl_model.h"
+#include "us_model.h"
 #include "xgtc_model.h"
+#include "xgtc_us_model.h"
 
 using namespace hbl_model;
 using namespace hbl_model::xgtc;
@@ -868,6 +872,498 @@ void check_phy(int width, std::mt19937_64& rng) {
   }
 }
 
+// upstream: DBRu CRC-8 and header HEC known values
+
+void check_us_fields() {
+  // CRC-8 of x^8 + x^2 + x + 1 without preset, worked by hand and with the
+  // usual 0x07 table, whose check value for "123456789" is 0xF4
+  const std::pair<uint32_t, uint8_t> crcs[] = {{0, 0x00},        {1, 0x07},        {2, 0x0E},
+                                               {0x80, 0x89},     {0x313233, 0xC0}, {0xFFFFFF, 0x0F},
+                                               {0x800000, 0x0B}, {0x123456, 0x7C}};
+  for (const auto& known : crcs) {
+    check(dbru_crc8(known.first) == known.second, "DBRu CRC-8 of " + std::to_string(known.first));
+    check(dbru_word(known.first) == (known.first << 8 | known.second), "DBRu word");
+  }
+  // header words from galois' BCH(63,51) shortened to 32 bits
+  check(us_header_word(0x3FF, 0) == 0xFFC01F16, "header HEC, unassigned ONU-ID");
+  check(us_header_word(1, 0x100) == 0x00601E87, "header HEC, PLOAM waiting");
+  check(us_header_word(0x155, 0x0AB) == 0x55556716, "header HEC, mixed bits");
+
+  UsAllocation allocation;
+  allocation.dbru = true;
+  allocation.grant_size = 0;
+  check(!dbru_sent(allocation) && xgem_budget(allocation) == 0, "DBRu flag with GrantSize 0");
+  allocation.grant_size = 5;
+  check(dbru_sent(allocation) && xgem_budget(allocation) == 16, "budget with DBRu");
+  allocation.dbru = false;
+  check(xgem_budget(allocation) == 20, "budget without DBRu");
+  allocation.ploamu = true;
+  check(packet_words({allocation, allocation}) == 24, "packet words, PLOAMu from the first allocation");
+}
+
+// upstream round trips: source, predicted packet, PHY burst bits, OLT receiver
+
+struct TakenFragment {
+  SduFragment descriptor;
+  std::vector<uint8_t> bytes;
+};
+
+struct TakenAnswer {
+  uint32_t occupancy = 0;
+  std::vector<TakenFragment> fragments;
+};
+
+// the source's beats read back as the framer sees them
+class StreamReader {
+ public:
+  explicit StreamReader(unsigned width) : width_(width) {}
+  void beat(const SduBeat& beat) {
+    const unsigned bytes = width_ / 4;
+    const bool occupancy = (beat.tuser >> 56) & 1, start = (beat.tuser >> 55) & 1;
+    if (!open_) {
+      check(occupancy && !start, "answer opens with its occupancy beat");
+      check(beat.keep == 0, "occupancy beat keeps no byte");
+      current_ = TakenAnswer{};
+      current_.occupancy = uint32_t(beat.tuser >> 31) & kMaxOccupancy;
+      open_ = true;
+    } else if (start) {
+      TakenFragment fragment;
+      fragment.descriptor.port_id = uint32_t(beat.tuser >> 15) & 0xFFFF;
+      fragment.descriptor.length = uint32_t(beat.tuser >> 1) & kMaxPli;
+      fragment.descriptor.sdu_end = beat.tuser & 1;
+      current_.fragments.push_back(fragment);
+    } else {
+      check(!occupancy && !current_.fragments.empty(), "beat continues a fragment");
+    }
+    if (open_ && !current_.fragments.empty() && !occupancy) {
+      for (unsigned i = 0; i < bytes; ++i) {
+        if (!((beat.keep >> (bytes - 1 - i)) & 1)) continue;
+        current_.fragments.back().bytes.push_back(uint8_t(beat.words[i / 4] >> (24 - 8 * (i % 4))));
+      }
+    }
+    if (beat.last) {
+      answers.push_back(current_);
+      open_ = false;
+    }
+  }
+  std::vector<TakenAnswer> answers;
+
+ private:
+  unsigned width_;
+  bool open_ = false;
+  TakenAnswer current_;
+};
+
+std::vector<UsAllocation> random_allocations(std::mt19937_64& rng, unsigned tconts) {
+  std::vector<UsAllocation> list(1 + rng() % 6);
+  for (UsAllocation& allocation : list) {
+    allocation.tcont = unsigned(rng() % tconts);
+    allocation.dbru = rng() & 1;
+    allocation.ploamu = rng() % 3 == 0;
+    const unsigned roll = unsigned(rng() % 20);
+    allocation.grant_size = roll == 0 ? 0 : roll == 1 ? 1 : roll == 2 ? 2 : roll < 17 ? 3 + rng() % 300 : 300 + rng() % 2500;
+  }
+  return list;
+}
+
+// runs the allocations of several bursts through the source's cycle
+// interface and hands back each burst's answers
+struct Harness {
+  Harness(const SduSourceOptions& options, std::mt19937_64& rng) : source(options), reader(options.width), rng(rng) {}
+
+  std::vector<const SduAnswer*> run(const std::vector<UsAllocation>& list, bool expect_answers = true) {
+    const size_t first = source.answers().size();
+    size_t sent = 0;
+    const size_t wanted = reader.answers.size() + list.size();
+    for (unsigned guard = 0; guard < 2000000; ++guard, ++cycle) {
+      if (sent < list.size() && cycle % 2 == 0 && source.request_ready(cycle)) {
+        source.request(cycle, list[sent].tcont, xgem_budget(list[sent]));
+        ++sent;
+      }
+      const SduBeat beat = source.beat(cycle);
+      if (beat.valid && rng() % 4 != 0) {
+        reader.beat(beat);
+        source.taken(cycle);
+      }
+      if (sent == list.size() && (!expect_answers || reader.answers.size() == wanted)) break;
+    }
+    std::vector<const SduAnswer*> answers;
+    for (size_t i = first; i < source.answers().size(); ++i) answers.push_back(&source.answers()[i]);
+    return answers;
+  }
+
+  SduSource source;
+  StreamReader reader;
+  std::mt19937_64& rng;
+  uint64_t cycle = 1;
+};
+
+UsGrant grant_for(std::mt19937_64& rng, const std::vector<UsAllocation>& list) {
+  UsGrant grant;
+  grant.length = packet_words(list);
+  grant.fec_on = rng() & 1;
+  grant.seed = rng() & kSeedMask;
+  grant.profile = unsigned(rng() % 4);
+  return grant;
+}
+
+UsProfile random_profile(std::mt19937_64& rng) {
+  UsProfile profile;
+  profile.preamble = rng();
+  profile.repeats = unsigned(rng() % 4);
+  profile.delimiter = rng();
+  return profile;
+}
+
+bool same_fragment(const TakenFragment& taken, const SduFragment& given) {
+  return taken.descriptor.port_id == given.port_id && taken.descriptor.length == given.length &&
+         taken.descriptor.sdu_end == given.sdu_end && taken.bytes == given.bytes;
+}
+
+uint32_t used_budget(const SduAnswer& answer) {
+  uint32_t used = 0;
+  for (const SduFragment& fragment : answer.fragments) used += 8 + padded(fragment.length);
+  return used;
+}
+
+// one burst through the PHY model's bit string and the receiver
+UsBurstRecord send_burst(std::mt19937_64& rng, OltReceiver& receiver, const UsPacketPrediction& packet,
+                         const std::vector<UsAllocation>& list, const std::string& at) {
+  const UsGrant grant = grant_for(rng, list);
+  const UsProfile profile = random_profile(rng);
+  const UsBurstPlan plan = us_plan_burst(grant, profile, 0, 64, 64);
+  const BitString bits = us_burst_bitstring(plan, packet.words);
+  check(bits.size() == plan.bits, at + "burst length");
+  UsBurstRecord record = receiver.burst(bits, grant, profile, list);
+  check(record.ok(), at + "burst received without error" + (record.ok() ? "" : ": " + record.errors.front()));
+  check(record.words == packet.words, at + "received packet equals the predicted one");
+  check(record.codewords == plan.codewords(), at + "codewords checked");
+  return record;
+}
+
+void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
+  const std::string where = "upstream W=" + std::to_string(width) + ": ";
+  SduSourceOptions options;
+  options.width = width;
+  options.seed = rng();
+  for (unsigned t = 0; t < kTconts; ++t) {
+    TcontSource& tcont = options.tconts[t];
+    tcont.port_ids = {0x100 + t, 0x2000 + t, uint32_t(rng() % 0xFFFF)};
+    tcont.empty = t % 7 == 6;
+    if (t % 4 == 1) {
+      tcont.min_size = 1;
+      tcont.max_size = 8;
+      tcont.endless = true;
+    } else if (t % 4 == 2) {
+      tcont.max_size = 200;
+    }
+  }
+  Harness harness(options, rng);
+  OltReceiver receiver;
+  std::deque<PloamMessage> fifo;
+  for (unsigned i = 0; i < 3; ++i) fifo.push_back(random_ploam(rng, 5));
+
+  unsigned fragments = 0, cuts = 0, ploams = 0;
+  for (unsigned burst = 0; burst < 30; ++burst) {
+    const std::string at = where + "burst " + std::to_string(burst) + ": ";
+    const std::vector<UsAllocation> list = random_allocations(rng, 12);
+    const std::vector<const SduAnswer*> answers = harness.run(list);
+    check(answers.size() == list.size(), at + "one answer per allocation");
+
+    UsPacketInputs inputs;
+    inputs.allocations = list;
+    inputs.answers = answers;
+    inputs.onu_id = 0x155;
+    inputs.onu_id_valid = burst % 5 != 4;
+    inputs.ind = uint32_t(rng() % 512);
+    inputs.dying_gasp = burst % 7 == 3;
+    inputs.ploam_fifo = &fifo;
+    inputs.default_ploam = random_ploam(rng, 0x155);
+    const UsPacketPrediction packet = predict_packet(inputs);
+    check(packet.words.size() == packet_words(list), at + "predicted packet length");
+    check(packet.budget_cuts == 0, at + "no budget cut from a source within its budget");
+
+    const UsBurstRecord record = send_burst(rng, receiver, packet, list, at);
+    check(record.onu_id == (inputs.onu_id_valid ? 0x155u : kOnuIdBroadcast), at + "ONU-ID");
+    const bool ploamu = list.front().ploamu;
+    const uint32_t waiting = fifo.size() > (ploamu ? 1u : 0u);
+    check(record.ind == (waiting << 8 | (inputs.ind & 0xFE) | ((inputs.ind & 1) | inputs.dying_gasp)), at + "Ind");
+    check(record.ploam == ploamu, at + "PLOAMu present");
+    if (ploamu) {
+      check(record.ploam_message == (fifo.empty() ? inputs.default_ploam : fifo.front()), at + "PLOAMu message");
+      if (!fifo.empty()) fifo.pop_front();
+      ++ploams;
+    }
+    check(record.allocations.size() == list.size(), at + "allocations seen");
+    for (size_t a = 0; a < list.size() && a < record.allocations.size() && a < answers.size(); ++a) {
+      const UsAllocationSeen& seen = record.allocations[a];
+      const SduAnswer& answer = *answers[a];
+      check(answer.tcont == list[a].tcont && answer.budget == xgem_budget(list[a]), at + "request fields");
+      check(used_budget(answer) <= answer.budget, at + "answer within its budget");
+      check(seen.dbru == dbru_sent(list[a]), at + "DBRu present");
+      if (seen.dbru) check(seen.occupancy == answer.occupancy, at + "DBRu occupancy");
+      check(seen.frames.size() - seen.idle_frames == answer.fragments.size(), at + "fragments seen");
+      check(seen.remainder == 0 || seen.remainder == 4, at + "remainder under 8 bytes");
+      fragments += unsigned(answer.fragments.size());
+      for (const SduFragment& fragment : answer.fragments) cuts += !fragment.sdu_end;
+    }
+    if (burst == 12) fifo.push_back(random_ploam(rng, 5));
+  }
+
+  // the beats as taken against the source's record
+  const std::vector<SduAnswer>& given = harness.source.answers();
+  check(harness.reader.answers.size() == given.size(), where + "answers taken");
+  for (size_t i = 0; i < given.size() && i < harness.reader.answers.size(); ++i) {
+    const TakenAnswer& taken = harness.reader.answers[i];
+    check(given[i].delivered && taken.occupancy == given[i].occupancy, where + "occupancy beat");
+    check(taken.fragments.size() == given[i].fragments.size(), where + "fragments taken");
+    for (size_t f = 0; f < taken.fragments.size() && f < given[i].fragments.size(); ++f) {
+      check(same_fragment(taken.fragments[f], given[i].fragments[f]), where + "fragment beats");
+    }
+    check(given[i].first_offered > given[i].accepted, where + "latency at least one cycle");
+    const bool idle = i == 0 || given[i - 1].last_taken < given[i].accepted + kSourceLatencyMax;
+    if (idle) check(given[i].first_offered <= given[i].accepted + kSourceLatencyMax, where + "latency limit");
+  }
+
+  // every SDU the source completed comes back, in order per T-CONT
+  unsigned sdus = 0;
+  for (unsigned t = 0; t < kTconts; ++t) {
+    const std::vector<Sdu>& sent = harness.source.completed(t);
+    const std::vector<ReceivedSdu>& got = receiver.sdus(t);
+    check(sent.size() == got.size(), where + "SDU count of T-CONT " + std::to_string(t));
+    for (size_t i = 0; i < sent.size() && i < got.size(); ++i) {
+      check(sent[i].port_id == got[i].port_id && sent[i].bytes == got[i].bytes, where + "SDU reassembled");
+    }
+    sdus += unsigned(sent.size());
+  }
+  check(receiver.errors() == 0, where + "receiver errors");
+  check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3, where + "the mix reached its cases");
+}
+
+// directed answers: budget filled, 4 or 8 bytes left, larger SDUs, one SDU
+// over three allocations, a muted source, a budget breaker and a line reset
+
+void check_us_directed(unsigned width, std::mt19937_64& rng) {
+  const std::string where = "upstream directed W=" + std::to_string(width) + ": ";
+  auto options_of = [&](SduShape shape) {
+    SduSourceOptions options;
+    options.width = width;
+    options.seed = rng();
+    options.shape = shape;
+    for (TcontSource& tcont : options.tconts) tcont.max_size = 100;
+    return options;
+  };
+  auto allocation = [](unsigned tcont, uint32_t grant_size, bool dbru) {
+    UsAllocation a;
+    a.tcont = tcont;
+    a.grant_size = grant_size;
+    a.dbru = dbru;
+    return a;
+  };
+  const std::vector<UsAllocation> list = {allocation(0, 40, true), allocation(1, 57, false), allocation(0, 9, true),
+                                          allocation(2, 300, false)};
+
+  for (SduShape shape : {SduShape::kExact, SduShape::kLeave4, SduShape::kLeave8, SduShape::kLarger}) {
+    const std::string at = where + "shape " + std::to_string(int(shape)) + ": ";
+    Harness harness(options_of(shape), rng);
+    OltReceiver receiver;
+    unsigned cut_answers = 0;
+    for (unsigned burst = 0; burst < 4; ++burst) {
+      const std::vector<const SduAnswer*> answers = harness.run(list);
+      UsPacketInputs inputs;
+      inputs.allocations = list;
+      inputs.answers = answers;
+      const UsPacketPrediction packet = predict_packet(inputs);
+      const UsBurstRecord record = send_burst(rng, receiver, packet, list, at);
+      for (size_t a = 0; a < answers.size(); ++a) {
+        const SduAnswer& answer = *answers[a];
+        const uint32_t left = answer.budget - used_budget(answer);
+        const bool ends_cut = !answer.fragments.empty() && !answer.fragments.back().sdu_end;
+        if (shape == SduShape::kExact) check(left == 0, at + "budget filled");
+        if (shape == SduShape::kLeave4) check(left == 4 && record.allocations[a].remainder == 4, at + "4 bytes left");
+        if (shape == SduShape::kLeave8) {
+          check(left == 8 && record.allocations[a].idle_frames == 1, at + "8 bytes left as an idle frame");
+        }
+        // a resumed SDU can leave too little for a new one
+        if (shape == SduShape::kLarger) check((left == 0 && ends_cut) || left < 12, at + "larger SDU cut at the budget");
+        cut_answers += ends_cut;
+      }
+    }
+    if (shape == SduShape::kLarger) check(cut_answers >= 12, at + "answers ending with a cut SDU");
+    for (unsigned t = 0; t < 3; ++t) {
+      const std::vector<Sdu>& sent = harness.source.completed(t);
+      check(!sent.empty() && sent.size() == receiver.sdus(t).size(), at + "SDUs back");
+      for (size_t i = 0; i < sent.size() && i < receiver.sdus(t).size(); ++i) {
+        check(sent[i].bytes == receiver.sdus(t)[i].bytes, at + "SDU bytes");
+      }
+    }
+  }
+
+  // one SDU over three allocations and two bursts
+  {
+    SduSourceOptions options = options_of(SduShape::kRandom);
+    options.tconts[3].backlog = 0;
+    Harness harness(options, rng);
+    OltReceiver receiver;
+    harness.source.push_sdu(3, 0x4321, 1000u);
+    harness.source.push_sdu(3, 0x4322, 5u);
+    const std::vector<UsAllocation> first = {allocation(3, 100, true), allocation(3, 101, false)};
+    const std::vector<UsAllocation> second = {allocation(3, 80, false)};
+    for (const auto* part : {&first, &second}) {
+      UsPacketInputs inputs;
+      inputs.allocations = *part;
+      inputs.answers = harness.run(*part);
+      send_burst(rng, receiver, predict_packet(inputs), *part, where + "spanning SDU: ");
+    }
+    const std::vector<ReceivedSdu>& got = receiver.sdus(3);
+    check(got.size() == 2 && got[0].bytes.size() == 1000 && got[0].port_id == 0x4321 && got[1].bytes.size() == 5,
+          where + "SDU over three allocations reassembled");
+    check(harness.source.completed(3).size() == 2 && got.size() == 2 &&
+              harness.source.completed(3)[0].bytes == got[0].bytes,
+          where + "spanning SDU bytes");
+    check(harness.source.answers()[0].fragments.size() == 1 && !harness.source.answers()[0].fragments[0].sdu_end,
+          where + "first part cut with LF 0");
+  }
+
+  // empty T-CONT: occupancy 0, the allocation all idle frames
+  {
+    SduSourceOptions options = options_of(SduShape::kRandom);
+    options.tconts[4].empty = true;
+    Harness harness(options, rng);
+    OltReceiver receiver;
+    const std::vector<UsAllocation> part = {allocation(4, 5000, true)};
+    UsPacketInputs inputs;
+    inputs.allocations = part;
+    inputs.answers = harness.run(part);
+    const UsBurstRecord record = send_burst(rng, receiver, predict_packet(inputs), part, where + "empty T-CONT: ");
+    check(inputs.answers.size() == 1 && inputs.answers[0]->fragments.empty() && inputs.answers[0]->occupancy == 0,
+          where + "empty answer");
+    // 19,996 bytes: one idle frame of PLI 16,383, then one of 3,596
+    check(record.allocations.size() == 1 && record.allocations[0].idle_frames == 2, where + "idle fill of an empty T-CONT");
+  }
+
+  // a muted source takes requests and never offers a beat
+  {
+    SduSourceOptions options = options_of(SduShape::kRandom);
+    options.mute = true;
+    SduSource source(options);
+    source.request(10, 0, 100);
+    bool offered = false;
+    for (uint64_t cycle = 10; cycle < 2000; ++cycle) offered |= source.beat(cycle).valid;
+    check(!offered && source.answers().size() == 1, where + "muted source");
+  }
+
+  // a budget breaker: the framer's cut, seen by the predictor
+  {
+    SduSourceOptions options = options_of(SduShape::kRandom);
+    options.break_budget = true;
+    Harness harness(options, rng);
+    OltReceiver receiver;
+    const std::vector<UsAllocation> part = {allocation(5, 30, true), allocation(6, 3, false)};
+    UsPacketInputs inputs;
+    inputs.allocations = part;
+    inputs.answers = harness.run(part);
+    const UsPacketPrediction packet = predict_packet(inputs);
+    check(packet.budget_cuts == 2, where + "budget breaker cut in both allocations");
+    for (const SduAnswer* answer : inputs.answers) check(used_budget(*answer) > answer->budget, where + "over budget");
+    send_burst(rng, receiver, packet, part, where + "budget breaker: ");
+  }
+
+  // a line reset drops the answers in flight
+  {
+    SduSourceOptions options = options_of(SduShape::kRandom);
+    options.latency_min = options.latency_max = 30;
+    SduSource source(options);
+    source.request(2, 0, 400);
+    for (uint64_t cycle = 2; cycle < 200; ++cycle) {
+      if (source.beat(cycle).valid) source.taken(cycle);
+    }
+    source.request(200, 1, 400);
+    source.request(202, 0, 400);
+    bool offered = false;
+    for (uint64_t cycle = 202; cycle < 220; ++cycle) offered |= source.beat(cycle).valid;
+    source.line_reset();
+    for (uint64_t cycle = 220; cycle < 300; ++cycle) offered |= source.beat(cycle).valid;
+    const std::vector<SduAnswer>& answers = source.answers();
+    check(!offered && answers.size() == 3 && answers[0].delivered && answers[1].dropped && answers[2].dropped,
+          where + "line reset drops the requests in flight");
+    check(!source.lost().empty() && source.pending() == 0, where + "SDUs lost at the reset");
+    source.request(300, 0, 40);
+    uint64_t cycle = 300;
+    for (; cycle < 400 && !source.answers().back().delivered; ++cycle) {
+      if (source.beat(cycle).valid) source.taken(cycle);
+    }
+    check(source.answers().back().delivered && source.answers().back().first_offered == 330,
+          where + "first request after the reset");
+  }
+}
+
+// the receiver finds planted errors
+
+void check_us_receiver_errors(std::mt19937_64& rng) {
+  const std::string where = "upstream receiver errors: ";
+  SduSourceOptions options;
+  options.width = 64;
+  options.seed = rng();
+  for (TcontSource& tcont : options.tconts) tcont.max_size = 60;
+  Harness harness(options, rng);
+  std::vector<UsAllocation> list(2);
+  list[0].tcont = 1;
+  list[0].dbru = true;
+  list[0].ploamu = true;
+  list[0].grant_size = 70;
+  list[1].tcont = 2;
+  list[1].grant_size = 40;
+  UsPacketInputs inputs;
+  inputs.allocations = list;
+  inputs.answers = harness.run(list);
+  const UsPacketPrediction packet = predict_packet(inputs);
+  UsGrant grant = grant_for(rng, list);
+  grant.fec_on = true;
+  const UsProfile profile = random_profile(rng);
+  const UsBurstPlan plan = us_plan_burst(grant, profile, 0, 0, 0);
+
+  auto errors_with = [&](const std::vector<uint32_t>& words, uint64_t flip_bit) {
+    BitString bits = us_burst_bitstring(plan, words);
+    if (flip_bit < bits.size()) bits.set_bit(flip_bit, !bits.bit(flip_bit));
+    OltReceiver receiver;
+    return receiver.burst(bits, grant, profile, list);
+  };
+  auto has = [](const UsBurstRecord& record, const std::string& text) {
+    for (const std::string& error : record.errors) {
+      if (error.find(text) != std::string::npos) return true;
+    }
+    return false;
+  };
+  const uint64_t payload = plan.header_bits();
+  check(errors_with(packet.words, UINT64_MAX).ok(), where + "clean burst");
+  check(has(errors_with(packet.words, 3), "preamble") || profile.repeats == 0, where + "preamble");
+  check(has(errors_with(packet.words, payload - 1), "delimiter"), where + "delimiter");
+  check(has(errors_with(packet.words, payload + 100), "RS(248,232)"), where + "codeword");
+
+  // word errors with parity that matches them, so only the field checks see them
+  auto word_errors = [&](size_t word, uint32_t flip) {
+    std::vector<uint32_t> words = packet.words;
+    words[word] ^= flip;
+    return errors_with(words, UINT64_MAX);
+  };
+  const size_t dbru = 1 + kPloamWords;
+  check(has(word_errors(0, 1), "header"), where + "header HEC");
+  check(has(word_errors(dbru, 1), "CRC-8"), where + "DBRu CRC");
+  check(has(word_errors(dbru + 1, 0x100), "XGEM header"), where + "XGEM HEC");
+  check(has(word_errors(packet.words.size() - 1, 0x8000), "BIP-32"), where + "BIP");
+  check(has(word_errors(packet.words.size() - 2, 0x10), "BIP-32"), where + "BIP over a payload word");
+
+  // a short grant
+  UsGrant shorter = grant;
+  shorter.length -= 1;
+  OltReceiver receiver;
+  check(has(receiver.burst(us_burst_bitstring(us_plan_burst(shorter, profile, 0, 0, 0), packet.words), shorter,
+                           profile, list),
+            "grant length"),
+        where + "grant length against the allocations");
+}
+
 // vectors for the galois check
 
 void dump_hec(const std::string& path, std::mt19937_64& rng) {
@@ -926,6 +1422,16 @@ void dump_hec(const std::string& path, std::mt19937_64& rng) {
   std::fclose(out);
 }
 
+void dump_crc(const std::string& path, std::mt19937_64& rng) {
+  FILE* out = std::fopen(path.c_str(), "w");
+  if (!out) std::exit(2);
+  for (unsigned n = 0; n < 500; ++n) {
+    const uint32_t occupancy = n < 24 ? uint32_t(1) << n : n == 24 ? kMaxOccupancy : n == 25 ? 0 : uint32_t(rng()) & kMaxOccupancy;
+    std::fprintf(out, "C %u %02x\n", occupancy, dbru_crc8(occupancy));
+  }
+  std::fclose(out);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -934,6 +1440,7 @@ int main(int argc, char** argv) {
   if (mode == "dump") {
     std::string dir = argc > 3 ? argv[3] : ".";
     dump_hec(dir + "/xgtc_hec_vectors.txt", rng);
+    dump_crc(dir + "/xgtc_crc_vectors.txt", rng);
     return failures ? 1 : 0;
   }
   check_hec32(rng);
@@ -949,6 +1456,12 @@ int main(int argc, char** argv) {
   check_registers(rng);
   check_stream(rng);
   for (int width : {32, 64}) check_phy(width, rng);
+  check_us_fields();
+  for (unsigned width : {32u, 64u}) {
+    check_us_round_trip(width, rng);
+    check_us_directed(width, rng);
+  }
+  check_us_receiver_errors(rng);
   std::printf("xgtc_selftest: %d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }

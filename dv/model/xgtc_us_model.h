@@ -86,7 +86,8 @@ struct TcontSource {
   uint32_t min_size = 1;
   uint32_t max_size = kMaxPli;
   std::vector<uint32_t> port_ids{1};
-  unsigned backlog = 4;       // SDUs kept queued by random refill
+  unsigned backlog = 4;       // SDUs queued by random refill at each request
+  bool endless = false;       // refilled while an answer is built, so every budget is filled
 };
 
 struct SduSourceOptions {

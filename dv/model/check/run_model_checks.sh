@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds the model self-tests into BUILD_DIR, runs their own checks, then
-# checks their RS, HEC, keystream and framing sublayer field outputs against
-# reedsolo, galois and NumPy.
+# checks their RS, HEC, keystream, framing sublayer field and DBRu CRC outputs
+# against reedsolo, galois and NumPy.
 set -euo pipefail
 
 build_dir=${1:?usage: run_model_checks.sh BUILD_DIR}
@@ -23,6 +23,7 @@ python3 "$here/check_keystream.py" "$build_dir/keystream_vectors.txt" || status=
 "$build_dir/xgtc_selftest" check 1 || status=1
 "$build_dir/xgtc_selftest" dump 7 "$build_dir" || status=1
 python3 "$here/check_xgtc_hec.py" "$build_dir/xgtc_hec_vectors.txt" || status=1
+python3 "$here/check_xgtc_crc.py" "$build_dir/xgtc_crc_vectors.txt" || status=1
 if [ $status -eq 0 ]; then
   echo "PASS model_selftest"
 else
