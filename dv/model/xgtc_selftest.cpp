@@ -946,6 +946,7 @@ class StreamReader {
       open_ = false;
     }
   }
+  bool open() const { return open_; }
   std::vector<TakenAnswer> answers;
 
  private:
@@ -976,14 +977,27 @@ struct Harness {
     size_t sent = 0;
     const size_t wanted = reader.answers.size() + list.size();
     for (unsigned guard = 0; guard < 2000000; ++guard, ++cycle) {
-      if (sent < list.size() && cycle % 2 == 0 && source.request_ready(cycle)) {
-        source.request(cycle, list[sent].tcont, xgem_budget(list[sent]));
-        ++sent;
+      if (sent < list.size() && cycle % 2 == 0) {
+        if (source.request_ready(cycle)) {
+          source.request(cycle, list[sent].tcont, xgem_budget(list[sent]));
+          ++sent;
+        } else {
+          ++refused;
+        }
       }
       const SduBeat beat = source.beat(cycle);
+      if (reader.open() && !beat.valid) ++gaps;
+      if (held.valid) {
+        check(beat.valid && beat.words == held.words && beat.keep == held.keep && beat.last == held.last &&
+                  beat.tuser == held.tuser,
+              "an offered beat stays until taken");
+      }
+      held = SduBeat{};
       if (beat.valid && rng() % 4 != 0) {
         reader.beat(beat);
         source.taken(cycle);
+      } else {
+        held = beat;
       }
       if (sent == list.size() && (!expect_answers || reader.answers.size() == wanted)) break;
     }
@@ -996,6 +1010,8 @@ struct Harness {
   StreamReader reader;
   std::mt19937_64& rng;
   uint64_t cycle = 1;
+  SduBeat held;
+  unsigned gaps = 0, refused = 0;
 };
 
 UsGrant grant_for(std::mt19937_64& rng, const std::vector<UsAllocation>& list) {
@@ -1046,6 +1062,9 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   SduSourceOptions options;
   options.width = width;
   options.seed = rng();
+  options.random_occupancy = width == 64;
+  options.ready_rate = width == 32 ? 0.6 : 1;
+  options.gap_rate = width == 32 ? 0.2 : 0;
   for (unsigned t = 0; t < kTconts; ++t) {
     TcontSource& tcont = options.tconts[t];
     tcont.port_ids = {0x100 + t, 0x2000 + t, uint32_t(rng() % 0xFFFF)};
@@ -1111,7 +1130,7 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   }
 
   // the beats as taken against the source's record
-  const std::vector<SduAnswer>& given = harness.source.answers();
+  const std::deque<SduAnswer>& given = harness.source.answers();
   check(harness.reader.answers.size() == given.size(), where + "answers taken");
   for (size_t i = 0; i < given.size() && i < harness.reader.answers.size(); ++i) {
     const TakenAnswer& taken = harness.reader.answers[i];
@@ -1137,6 +1156,8 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
     sdus += unsigned(sent.size());
   }
   check(receiver.errors() == 0, where + "receiver errors");
+  check((harness.gaps > 0) == (options.gap_rate > 0) && (harness.refused > 0) == (options.ready_rate < 1),
+        where + "gaps and refused requests as asked");
   check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3, where + "the mix reached its cases");
 }
 
@@ -1284,7 +1305,7 @@ void check_us_directed(unsigned width, std::mt19937_64& rng) {
     for (uint64_t cycle = 202; cycle < 220; ++cycle) offered |= source.beat(cycle).valid;
     source.line_reset();
     for (uint64_t cycle = 220; cycle < 300; ++cycle) offered |= source.beat(cycle).valid;
-    const std::vector<SduAnswer>& answers = source.answers();
+    const std::deque<SduAnswer>& answers = source.answers();
     check(!offered && answers.size() == 3 && answers[0].delivered && answers[1].dropped && answers[2].dropped,
           where + "line reset drops the requests in flight");
     check(!source.lost().empty() && source.pending() == 0, where + "SDUs lost at the reset");

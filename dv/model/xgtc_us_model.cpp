@@ -1,7 +1,6 @@
 #include "xgtc_us_model.h"
 
 #include <algorithm>
-#include <sstream>
 #include <stdexcept>
 
 namespace hbl_model {
@@ -35,9 +34,7 @@ void append_bytes(std::vector<uint32_t>& words, const std::vector<uint8_t>& byte
 }
 
 std::string at_word(const char* what, size_t word) {
-  std::ostringstream text;
-  text << what << " at packet word " << word;
-  return text.str();
+  return std::string(what) + " at packet word " + std::to_string(word);
 }
 
 }  // namespace
@@ -228,6 +225,7 @@ SduAnswer SduSource::answer(unsigned tcont, uint32_t budget) {
   uint64_t queued_bytes = 0;
   for (const Queued& sdu : queue) queued_bytes += sdu.sdu.bytes.size() - sdu.given;
   out.occupancy = uint32_t(std::min<uint64_t>((queued_bytes + 3) / 4, kMaxOccupancy));
+  if (options_.random_occupancy) out.occupancy = uint32_t(rng_()) & kMaxOccupancy;
   return out;
 }
 
@@ -259,7 +257,18 @@ std::vector<SduBeat> SduSource::beats_of(const SduAnswer& answer) const {
   return beats;
 }
 
-bool SduSource::request_ready(uint64_t) const { return true; }
+// a fixed draw per edge, so that asking twice gives the same answer
+bool SduSource::draw(uint64_t cycle, uint64_t salt, double rate) const {
+  if (rate >= 1) return true;
+  if (rate <= 0) return false;
+  uint64_t mixed = (cycle + 1) * 0x9E3779B97F4A7C15ull ^ (options_.seed + salt) * 0xBF58476D1CE4E5B9ull;
+  mixed ^= mixed >> 31;
+  mixed *= 0x94D049BB133111EBull;
+  mixed ^= mixed >> 29;
+  return double(mixed >> 11) * 0x1.0p-53 < rate;
+}
+
+bool SduSource::request_ready(uint64_t cycle) const { return draw(cycle, 1, options_.ready_rate); }
 
 void SduSource::request(uint64_t cycle, unsigned tcont, uint32_t budget) {
   if (tcont >= kTconts) throw std::out_of_range("SDU request T-CONT");
@@ -282,24 +291,28 @@ SduBeat SduSource::beat(uint64_t cycle) {
   if (queue_.empty()) return SduBeat{};
   Flight& flight = queue_.front();
   if (cycle < std::max(flight.start, free_from_)) return SduBeat{};
+  if (flight.next > 0 && !flight.shown && draw(cycle, 2, options_.gap_rate)) return SduBeat{};
   SduAnswer& record = answers_[flight.answer];
-  if (flight.next == 0 && record.first_offered == 0) record.first_offered = cycle;
+  if (flight.next == 0 && !flight.shown) record.first_offered = cycle;
+  flight.shown = true;
   return flight.beats[flight.next];
 }
 
 void SduSource::taken(uint64_t cycle) {
   if (queue_.empty()) throw std::logic_error("SDU beat taken with none offered");
   Flight& flight = queue_.front();
-  if (cycle < std::max(flight.start, free_from_)) throw std::logic_error("SDU beat taken before it was offered");
+  if (!flight.shown) throw std::logic_error("SDU beat taken before it was offered");
+  flight.shown = false;
   if (++flight.next < flight.beats.size()) return;
 
   SduAnswer& record = answers_[flight.answer];
   record.delivered = true;
   record.last_taken = cycle;
-  std::vector<Sdu>& open = open_[record.tcont];
+  std::deque<Sdu>& open = open_[record.tcont];
   for (const SduFragment& fragment : record.fragments) {
     if (!fragment.sdu_end) continue;
-    auto it = std::find_if(open.begin(), open.end(), [&](const Sdu& sdu) { return sdu.id == fragment.sdu_id; });
+    auto it = open.begin();
+    while (it != open.end() && it->id != fragment.sdu_id) ++it;
     if (it == open.end()) continue;
     completed_[record.tcont].push_back(std::move(*it));
     open.erase(it);
@@ -390,9 +403,8 @@ UsBurstRecord OltReceiver::burst(const BitString& bits, const UsGrant& grant, co
   const unsigned codewords = grant.fec_on ? (length + kUsCodewordWords - 1) / kUsCodewordWords : 0;
   const uint64_t section_bits = uint64_t(kUsWordBits) * (length + kUsParityWords * codewords);
   if (bits.size() < header_bits + section_bits) {
-    std::ostringstream text;
-    text << "burst of " << bits.size() << " bits, the grant needs " << header_bits + section_bits;
-    record.errors.push_back(text.str());
+    record.errors.push_back("burst of " + std::to_string(bits.size()) + " bits, the grant needs " +
+                            std::to_string(header_bits + section_bits));
     ++bursts_;
     errors_ += record.errors.size();
     return record;
@@ -435,16 +447,13 @@ UsBurstRecord OltReceiver::burst(const BitString& bits, const UsGrant& grant, co
     at += kUsRsParity;
     if (!clean) {
       ++record.bad_codewords;
-      std::ostringstream text;
-      text << "codeword " << record.codewords - 1 << " is not an RS(248,232) codeword";
-      record.errors.push_back(text.str());
+      record.errors.push_back("codeword " + std::to_string(record.codewords - 1) + " is not an RS(248,232) codeword");
     }
   }
 
   if (length != packet_words(allocations)) {
-    std::ostringstream text;
-    text << "grant length " << length << ", the allocations give " << packet_words(allocations);
-    record.errors.push_back(text.str());
+    record.errors.push_back("grant length " + std::to_string(length) + ", the allocations give " +
+                            std::to_string(packet_words(allocations)));
   }
   std::vector<std::string> earlier = std::move(record.errors);
   const unsigned codeword_count = record.codewords, bad = record.bad_codewords;
@@ -465,9 +474,8 @@ UsBurstRecord OltReceiver::packet(const std::vector<uint32_t>& words, const std:
   ++bursts_;
   const size_t expected = packet_words(allocations);
   if (words.size() != expected) {
-    std::ostringstream text;
-    text << "packet of " << words.size() << " words, the allocations give " << expected;
-    record.errors.push_back(text.str());
+    record.errors.push_back("packet of " + std::to_string(words.size()) + " words, the allocations give " +
+                            std::to_string(expected));
   }
   if (words.size() < 2) {
     record.errors.push_back("packet without header and trailer");

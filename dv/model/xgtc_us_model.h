@@ -96,9 +96,12 @@ struct SduSourceOptions {
   unsigned latency_max = kSourceLatencyMax;
   std::array<TcontSource, kTconts> tconts{};
   bool mute = false;          // takes requests and never answers
-  bool break_budget = false;  // each answer runs one SDU past its budget
+  bool break_budget = false;  // answers end past their budget
   SduShape shape = SduShape::kRandom;
   double short_end_rate = 0;  // an answer's last fragment ends early
+  bool random_occupancy = false;  // any 24-bit value instead of the queued words
+  double ready_rate = 1;      // sdu_req_ready high at this share of edges
+  double gap_rate = 0;        // cycles without a beat inside an answer
   uint64_t seed = 1;
 };
 
@@ -135,8 +138,8 @@ class SduSource {
   // the line domain entered reset: requests and undelivered beats are dropped
   void line_reset();
 
-  // records
-  const std::vector<SduAnswer>& answers() const { return answers_; }
+  // records, which stay in place as more are added
+  const std::deque<SduAnswer>& answers() const { return answers_; }
   // SDUs whose last fragment was in a delivered answer, per T-CONT, in order
   const std::vector<Sdu>& completed(unsigned tcont) const { return completed_[tcont]; }
   // SDUs lost to a line reset, partly given or not
@@ -153,9 +156,11 @@ class SduSource {
     uint64_t start;
     std::vector<SduBeat> beats;
     size_t next = 0;
+    bool shown = false;  // the next beat was offered, so it stays until taken
   };
 
   Sdu make_sdu(unsigned tcont, uint32_t length);
+  bool draw(uint64_t cycle, uint64_t salt, double rate) const;
   void refill(unsigned tcont);
   SduAnswer answer(unsigned tcont, uint32_t budget);
   std::vector<SduBeat> beats_of(const SduAnswer& answer) const;
@@ -164,11 +169,11 @@ class SduSource {
   std::mt19937_64 rng_;
   uint64_t next_id_ = 0;
   std::array<std::deque<Queued>, kTconts> queues_;
-  std::vector<SduAnswer> answers_;
+  std::deque<SduAnswer> answers_;
   std::deque<Flight> queue_;
   uint64_t free_from_ = 0;  // first edge at which the next answer may start
   std::array<std::vector<Sdu>, kTconts> completed_;
-  std::array<std::vector<Sdu>, kTconts> open_;  // SDUs with fragments given, per T-CONT
+  std::array<std::deque<Sdu>, kTconts> open_;  // SDUs with fragments given, per T-CONT
   std::vector<uint64_t> lost_;
 };
 
@@ -185,9 +190,11 @@ struct UsPacketInputs {
   PloamMessage default_ploam{};
 };
 
+// the FIFO is read, not popped: the caller pops its head when
+// ploam_from_fifo is set
 struct UsPacketPrediction {
   std::vector<uint32_t> words;
-  bool ploam_from_fifo = false;  // the FIFO's head is taken
+  bool ploam_from_fifo = false;
   bool ploam_default = false;
   unsigned budget_cuts = 0;
 };
@@ -199,7 +206,6 @@ UsPacketPrediction predict_packet(const UsPacketInputs& inputs);
 struct UsXgemSeen {
   uint32_t word = 0;  // packet word of its header
   XgemHeader header;
-  uint32_t hec_flips = 0;
   std::vector<uint8_t> payload;  // PLI bytes
 };
 
