@@ -1159,6 +1159,45 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   check((harness.gaps > 0) == (options.gap_rate > 0) && (harness.refused > 0) == (options.ready_rate < 1),
         where + "gaps and refused requests as asked");
   check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3, where + "the mix reached its cases");
+
+  // the OLT's view matches the source's when every answer arrived
+  std::vector<bool> sent(given.size(), true);
+  for (unsigned t = 0; t < kTconts; ++t) {
+    const std::vector<ReceivedSdu> expected = harness.source.expected(t, sent);
+    const std::vector<Sdu>& completed = harness.source.completed(t);
+    bool same = expected.size() == completed.size();
+    for (size_t i = 0; same && i < expected.size(); ++i) same = expected[i].bytes == completed[i].bytes;
+    check(same, where + "expected SDUs with every answer arrived");
+  }
+
+  // bursts lost on the way: an SDU with a fragment in one is missing, the rest come back
+  unsigned lost = 0;
+  for (unsigned burst = 0; burst < 20; ++burst) {
+    const std::vector<UsAllocation> list = random_allocations(rng, 12);
+    const std::vector<const SduAnswer*> answers = harness.run(list);
+    UsPacketInputs inputs;
+    inputs.allocations = list;
+    inputs.answers = answers;
+    const bool arrives = rng() % 4 != 0;
+    sent.resize(harness.source.answers().size(), arrives);
+    if (arrives) {
+      send_burst(rng, receiver, predict_packet(inputs), list, where + "lost bursts: ");
+    } else {
+      receiver.lost_burst(list, answers);
+      ++lost;
+    }
+  }
+  unsigned missing = 0;
+  for (unsigned t = 0; t < kTconts; ++t) {
+    const std::vector<ReceivedSdu> expected = harness.source.expected(t, sent);
+    const std::vector<ReceivedSdu>& got = receiver.sdus(t);
+    check(expected.size() == got.size(), where + "SDU count with lost bursts, T-CONT " + std::to_string(t));
+    for (size_t i = 0; i < expected.size() && i < got.size(); ++i) {
+      check(expected[i].port_id == got[i].port_id && expected[i].bytes == got[i].bytes, where + "SDU with lost bursts");
+    }
+    missing += unsigned(harness.source.completed(t).size() - expected.size());
+  }
+  check(lost > 0 && missing > 0 && receiver.errors() == 0, where + "lost bursts reached");
 }
 
 // directed answers: budget filled, 4 or 8 bytes left, larger SDUs, one SDU

@@ -333,6 +333,32 @@ void SduSource::line_reset() {
   }
 }
 
+std::vector<ReceivedSdu> SduSource::expected(unsigned tcont, const std::vector<bool>& sent) const {
+  std::vector<ReceivedSdu> out;
+  ReceivedSdu open;
+  bool whole = false;
+  for (const SduAnswer& answer : answers_) {
+    if (answer.tcont != tcont) continue;
+    const bool arrived = answer.sequence < sent.size() && sent[answer.sequence];
+    for (const SduFragment& fragment : answer.fragments) {
+      if (!arrived) {
+        whole = false;
+        continue;
+      }
+      if (fragment.offset == 0) {
+        open = ReceivedSdu{};
+        open.port_id = fragment.port_id;
+        whole = true;
+      }
+      open.bytes.insert(open.bytes.end(), fragment.bytes.begin(), fragment.bytes.end());
+      open.bytes.resize(open.bytes.size() + fragment.length - fragment.bytes.size(), 0);
+      if (fragment.sdu_end && whole) out.push_back(open);
+      if (fragment.sdu_end) whole = false;
+    }
+  }
+  return out;
+}
+
 // packet predictor
 
 UsPacketPrediction predict_packet(const UsPacketInputs& in) {
@@ -586,6 +612,10 @@ void OltReceiver::reassemble(unsigned tcont, const UsXgemSeen& frame, UsBurstRec
     record.errors.push_back("allocation T-CONT out of range");
     return;
   }
+  if (skip_[tcont]) {
+    skip_[tcont] = !frame.header.lf;
+    return;
+  }
   ReceivedSdu& partial = partial_[tcont];
   if (open_[tcont] && partial.port_id != frame.header.port_id) {
     record.errors.push_back(at_word("Port-ID changes inside an SDU", frame.word));
@@ -605,6 +635,17 @@ void OltReceiver::drop_partial() {
   for (unsigned tcont = 0; tcont < kTconts; ++tcont) {
     partial_[tcont] = ReceivedSdu{};
     open_[tcont] = false;
+    skip_[tcont] = false;
+  }
+}
+
+void OltReceiver::lost_burst(const std::vector<UsAllocation>& allocations, const std::vector<const SduAnswer*>& answers) {
+  for (size_t a = 0; a < allocations.size() && a < answers.size(); ++a) {
+    const unsigned tcont = allocations[a].tcont;
+    if (!answers[a] || answers[a]->fragments.empty() || tcont >= kTconts) continue;
+    partial_[tcont] = ReceivedSdu{};
+    open_[tcont] = false;
+    skip_[tcont] = !answers[a]->fragments.back().sdu_end;
   }
 }
 

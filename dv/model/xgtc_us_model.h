@@ -50,6 +50,11 @@ struct Sdu {
   std::vector<uint8_t> bytes;
 };
 
+struct ReceivedSdu {
+  uint32_t port_id = 0;
+  std::vector<uint8_t> bytes;
+};
+
 struct SduFragment {
   uint32_t port_id = 0;
   uint32_t length = 0;  // the descriptor's length
@@ -144,6 +149,11 @@ class SduSource {
   const std::vector<Sdu>& completed(unsigned tcont) const { return completed_[tcont]; }
   // SDUs lost to a line reset, partly given or not
   const std::vector<uint64_t>& lost() const { return lost_; }
+  // what an OLT reassembles for a T-CONT when only the answers whose
+  // sequence is marked in `sent` reach it: every SDU with all its fragments
+  // there, completed with zeros where an answer ended early. For a source
+  // within its budget.
+  std::vector<ReceivedSdu> expected(unsigned tcont, const std::vector<bool>& sent) const;
   size_t pending() const { return queue_.size(); }
 
  private:
@@ -237,11 +247,6 @@ struct UsBurstRecord {
   bool ok() const { return errors.empty(); }
 };
 
-struct ReceivedSdu {
-  uint32_t port_id = 0;
-  std::vector<uint8_t> bytes;
-};
-
 class OltReceiver {
  public:
   OltReceiver() = default;
@@ -254,8 +259,12 @@ class OltReceiver {
   const std::vector<ReceivedSdu>& sdus(unsigned tcont) const { return sdus_[tcont]; }
   // bytes of an SDU begun and not ended, per T-CONT
   const std::vector<uint8_t>& partial(unsigned tcont) const { return partial_[tcont].bytes; }
-  // forget partial SDUs, as after a lost burst or a line reset
+  // forget partial SDUs, as after a line reset
   void drop_partial();
+  // a burst that never arrived (abandoned, or underrun and not parsed): an
+  // SDU open across it is dropped, and one it left open is skipped up to
+  // its end
+  void lost_burst(const std::vector<UsAllocation>& allocations, const std::vector<const SduAnswer*>& answers);
   uint64_t bursts() const { return bursts_; }
   uint64_t errors() const { return errors_; }
 
@@ -265,6 +274,7 @@ class OltReceiver {
   std::array<std::vector<ReceivedSdu>, kTconts> sdus_;
   std::array<ReceivedSdu, kTconts> partial_;
   std::array<bool, kTconts> open_{};
+  std::array<bool, kTconts> skip_{};
   uint64_t bursts_ = 0;
   uint64_t errors_ = 0;
 };
