@@ -1178,7 +1178,7 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
     UsPacketInputs inputs;
     inputs.allocations = list;
     inputs.answers = answers;
-    const bool arrives = rng() % 4 != 0;
+    const bool arrives = burst % 4 != 1;
     sent.resize(harness.source.answers().size(), arrives);
     if (arrives) {
       send_burst(rng, receiver, predict_packet(inputs), list, where + "lost bursts: ");
@@ -1366,6 +1366,7 @@ void check_us_receiver_errors(std::mt19937_64& rng) {
   options.width = 64;
   options.seed = rng();
   for (TcontSource& tcont : options.tconts) tcont.max_size = 60;
+  options.tconts[2].empty = true;
   Harness harness(options, rng);
   std::vector<UsAllocation> list(2);
   list[0].tcont = 1;
@@ -1413,6 +1414,22 @@ void check_us_receiver_errors(std::mt19937_64& rng) {
   check(has(word_errors(dbru + 1, 0x100), "XGEM header"), where + "XGEM HEC");
   check(has(word_errors(packet.words.size() - 1, 0x8000), "BIP-32"), where + "BIP");
   check(has(word_errors(packet.words.size() - 2, 0x10), "BIP-32"), where + "BIP over a payload word");
+
+  // the second allocation's idle fill, from an empty T-CONT, sent as zeros
+  {
+    std::vector<uint32_t> words = packet.words;
+    const size_t second = 1 + kPloamWords + list[0].grant_size;
+    const UsBurstRecord clean = errors_with(words, UINT64_MAX);
+    check(clean.allocations.size() == 2 && clean.allocations[1].idle_frames > 0, where + "second allocation idle fill");
+    if (clean.allocations.size() == 2 && clean.allocations[1].idle_frames > 0) {
+      const uint32_t idle = clean.allocations[1].frames.back().word;
+      std::fill(words.begin() + idle, words.begin() + second + list[1].grant_size, 0);
+      uint32_t bip = 0;
+      for (size_t i = 0; i + 1 < words.size(); ++i) bip ^= words[i];
+      words.back() = bip;
+      check(has(errors_with(words, UINT64_MAX), "zeros where an XGEM header"), where + "zeros for idle fill");
+    }
+  }
 
   // a short grant
   UsGrant shorter = grant;

@@ -554,6 +554,11 @@ UsBurstRecord OltReceiver::packet(const std::vector<uint32_t>& words, const std:
         record.errors.push_back(at_word("XGEM header is not a codeword", word));
         break;
       }
+      // an all-zero word pair decodes, but the framer fills with idle frames
+      if (structure == 0) {
+        record.errors.push_back(at_word("zeros where an XGEM header belongs", word));
+        break;
+      }
       UsXgemSeen frame;
       frame.word = uint32_t(word);
       frame.header = xgem_header_of(decoded.field);
