@@ -1032,8 +1032,10 @@ UsProfile random_profile(std::mt19937_64& rng) {
 }
 
 bool same_fragment(const TakenFragment& taken, const SduFragment& given) {
+  std::vector<uint8_t> bytes = given.bytes;
+  bytes.insert(bytes.end(), given.extra.begin(), given.extra.end());
   return taken.descriptor.port_id == given.port_id && taken.descriptor.length == given.length &&
-         taken.descriptor.sdu_end == given.sdu_end && taken.bytes == given.bytes;
+         taken.descriptor.sdu_end == given.sdu_end && taken.bytes == bytes;
 }
 
 uint32_t used_budget(const SduAnswer& answer) {
@@ -1065,6 +1067,7 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   options.random_occupancy = width == 64;
   options.ready_rate = width == 32 ? 0.6 : 1;
   options.gap_rate = width == 32 ? 0.2 : 0;
+  options.extra_beat_rate = width == 64 ? 0.05 : 0;
   for (unsigned t = 0; t < kTconts; ++t) {
     TcontSource& tcont = options.tconts[t];
     tcont.port_ids = {0x100 + t, 0x2000 + t, uint32_t(rng() % 0xFFFF)};
@@ -1082,7 +1085,7 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   std::deque<PloamMessage> fifo;
   for (unsigned i = 0; i < 3; ++i) fifo.push_back(random_ploam(rng, 5));
 
-  unsigned fragments = 0, cuts = 0, ploams = 0;
+  unsigned fragments = 0, cuts = 0, ploams = 0, extras = 0;
   for (unsigned burst = 0; burst < 30; ++burst) {
     const std::string at = where + "burst " + std::to_string(burst) + ": ";
     const std::vector<UsAllocation> list = random_allocations(rng, 12);
@@ -1124,7 +1127,10 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
       check(seen.frames.size() - seen.idle_frames == answer.fragments.size(), at + "fragments seen");
       check(seen.remainder == 0 || seen.remainder == 4, at + "remainder under 8 bytes");
       fragments += unsigned(answer.fragments.size());
-      for (const SduFragment& fragment : answer.fragments) cuts += !fragment.sdu_end;
+      for (const SduFragment& fragment : answer.fragments) {
+        cuts += !fragment.sdu_end;
+        extras += !fragment.extra.empty();
+      }
     }
     if (burst == 12) fifo.push_back(random_ploam(rng, 5));
   }
@@ -1158,7 +1164,8 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   check(receiver.errors() == 0, where + "receiver errors");
   check((harness.gaps > 0) == (options.gap_rate > 0) && (harness.refused > 0) == (options.ready_rate < 1),
         where + "gaps and refused requests as asked");
-  check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3, where + "the mix reached its cases");
+  check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3 && (extras > 0) == (options.extra_beat_rate > 0),
+        where + "the mix reached its cases");
 
   // the OLT's view matches the source's when every answer arrived
   std::vector<bool> sent(given.size(), true);

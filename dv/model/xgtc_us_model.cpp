@@ -222,6 +222,16 @@ SduAnswer SduSource::answer(unsigned tcont, uint32_t budget) {
     }
   }
 
+  if (options_.extra_beat_rate > 0) {
+    const unsigned beat_bytes = options_.width / 4;
+    for (SduFragment& fragment : out.fragments) {
+      if (fragment.bytes.size() != fragment.length) continue;
+      if (std::uniform_real_distribution<double>(0, 1)(rng_) >= options_.extra_beat_rate) continue;
+      fragment.extra.resize(1 + rng_() % beat_bytes);
+      for (uint8_t& byte : fragment.extra) byte = uint8_t(rng_());
+    }
+  }
+
   uint64_t queued_bytes = 0;
   for (const Queued& sdu : queue) queued_bytes += sdu.sdu.bytes.size() - sdu.given;
   out.occupancy = uint32_t(std::min<uint64_t>((queued_bytes + 3) / 4, kMaxOccupancy));
@@ -248,6 +258,15 @@ std::vector<SduBeat> SduSource::beats_of(const SduAnswer& answer) const {
         const uint32_t at = b * beat_bytes + i;
         if (at >= sent) break;
         beat.words[i / 4] |= uint32_t(fragment.bytes[at]) << (24 - 8 * (i % 4));
+        beat.keep |= uint32_t(1) << (beat_bytes - 1 - i);
+      }
+      beats.push_back(beat);
+    }
+    if (!fragment.extra.empty()) {
+      SduBeat beat;
+      beat.valid = true;
+      for (unsigned i = 0; i < fragment.extra.size() && i < beat_bytes; ++i) {
+        beat.words[i / 4] |= uint32_t(fragment.extra[i]) << (24 - 8 * (i % 4));
         beat.keep |= uint32_t(1) << (beat_bytes - 1 - i);
       }
       beats.push_back(beat);

@@ -60,6 +60,7 @@ struct SduFragment {
   uint32_t length = 0;  // the descriptor's length
   bool sdu_end = false;
   std::vector<uint8_t> bytes;  // as sent, fewer than length when ended early
+  std::vector<uint8_t> extra;  // a beat past the length, which the framer drops
   uint64_t sdu_id = 0;
   uint32_t offset = 0;  // of its first byte in the SDU
 };
@@ -104,6 +105,7 @@ struct SduSourceOptions {
   bool break_budget = false;  // answers end past their budget
   SduShape shape = SduShape::kRandom;
   double short_end_rate = 0;  // an answer's last fragment ends early
+  double extra_beat_rate = 0; // a whole fragment is followed by a beat past its length
   bool random_occupancy = false;  // any 24-bit value instead of the queued words
   double ready_rate = 1;      // sdu_req_ready high at this share of edges
   double gap_rate = 0;        // cycles without a beat inside an answer
@@ -194,7 +196,7 @@ struct UsPacketInputs {
   std::vector<const SduAnswer*> answers;  // one per allocation
   uint32_t onu_id = 0;
   bool onu_id_valid = false;
-  uint32_t ind = 0;  // IND register, 9 bits
+  uint32_t ind = 0;  // IND register, bits 7 to 0
   bool dying_gasp = false;
   const std::deque<PloamMessage>* ploam_fifo = nullptr;  // head first
   PloamMessage default_ploam{};
