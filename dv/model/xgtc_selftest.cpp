@@ -1290,6 +1290,15 @@ void check_us_directed(unsigned width, std::mt19937_64& rng) {
           where + "spanning SDU bytes");
     check(harness.source.answers()[0].fragments.size() == 1 && !harness.source.answers()[0].fragments[0].sdu_end,
           where + "first part cut with LF 0");
+
+    // handing records over empties them
+    harness.source.release(2);
+    const std::vector<Sdu> taken = harness.source.take_completed(3);
+    const std::vector<ReceivedSdu> received = receiver.take_sdus(3);
+    check(harness.source.answers()[0].fragments.empty() && !harness.source.answers()[2].fragments.empty() &&
+              taken.size() == 2 && received.size() == 2 && harness.source.completed(3).empty() &&
+              receiver.sdus(3).empty(),
+          where + "records released and taken");
   }
 
   // empty T-CONT: occupancy 0, the allocation all idle frames

@@ -378,6 +378,19 @@ std::vector<ReceivedSdu> SduSource::expected(unsigned tcont, const std::vector<b
   return out;
 }
 
+void SduSource::release(uint64_t sequence) {
+  for (SduAnswer& answer : answers_) {
+    if (answer.sequence >= sequence) break;
+    std::vector<SduFragment>().swap(answer.fragments);
+  }
+}
+
+std::vector<Sdu> SduSource::take_completed(unsigned tcont) {
+  std::vector<Sdu> out;
+  out.swap(completed_.at(tcont));
+  return out;
+}
+
 // packet predictor
 
 UsPacketPrediction predict_packet(const UsPacketInputs& in) {
@@ -653,6 +666,12 @@ void OltReceiver::reassemble(unsigned tcont, const UsXgemSeen& frame, UsBurstRec
   sdus_[tcont].push_back(std::move(partial));
   partial = ReceivedSdu{};
   open_[tcont] = false;
+}
+
+std::vector<ReceivedSdu> OltReceiver::take_sdus(unsigned tcont) {
+  std::vector<ReceivedSdu> out;
+  out.swap(sdus_.at(tcont));
+  return out;
 }
 
 void OltReceiver::drop_partial() {

@@ -156,6 +156,10 @@ class SduSource {
   // there, completed with zeros where an answer ended early. For a source
   // within its budget.
   std::vector<ReceivedSdu> expected(unsigned tcont, const std::vector<bool>& sent) const;
+  // long runs: frees the fragments of the answers before a sequence (their
+  // other fields stay), and hands over completed SDUs to forget them
+  void release(uint64_t sequence);
+  std::vector<Sdu> take_completed(unsigned tcont);
   size_t pending() const { return queue_.size(); }
 
  private:
@@ -259,6 +263,7 @@ class OltReceiver {
   UsBurstRecord packet(const std::vector<uint32_t>& words, const std::vector<UsAllocation>& allocations);
 
   const std::vector<ReceivedSdu>& sdus(unsigned tcont) const { return sdus_[tcont]; }
+  std::vector<ReceivedSdu> take_sdus(unsigned tcont);
   // bytes of an SDU begun and not ended, per T-CONT
   const std::vector<uint8_t>& partial(unsigned tcont) const { return partial_[tcont].bytes; }
   // forget partial SDUs, as after a line reset
