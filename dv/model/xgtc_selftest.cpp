@@ -970,7 +970,7 @@ std::vector<UsAllocation> random_allocations(std::mt19937_64& rng, unsigned tcon
 // runs the allocations of several bursts through the source's cycle
 // interface and hands back each burst's answers
 struct Harness {
-  Harness(const SduSourceOptions& options, std::mt19937_64& rng) : source(options), reader(options.width), rng(rng) {}
+  Harness(const SduSourceOptions& options, std::mt19937_64& random) : source(options), reader(options.width), rng(random) {}
 
   std::vector<const SduAnswer*> run(const std::vector<UsAllocation>& list, bool expect_answers = true) {
     const size_t first = source.answers().size();

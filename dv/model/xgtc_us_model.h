@@ -80,20 +80,20 @@ struct SduAnswer {
 
 // budget-dependent SDU sizes, applied to the new SDU that a request ends with
 enum class SduShape {
-  kRandom,      // sizes from the T-CONT's range
-  kExact,       // the answer fills the budget exactly
-  kLeave4,      // 4 bytes of the budget left
-  kLeave8,      // 8 bytes left
-  kLarger,      // an SDU larger than what is left, cut and resumed
+  kRandom,  // sizes from the T-CONT's range
+  kExact,   // the answer fills the budget exactly
+  kLeave4,  // 4 bytes of the budget left
+  kLeave8,  // 8 bytes left
+  kLarger,  // an SDU larger than what is left, cut and resumed
 };
 
 struct TcontSource {
-  bool empty = false;         // never holds an SDU
+  bool empty = false;  // never holds an SDU
   uint32_t min_size = 1;
   uint32_t max_size = kMaxPli;
   std::vector<uint32_t> port_ids{1};
-  unsigned backlog = 4;       // SDUs queued by random refill at each request
-  bool endless = false;       // refilled while an answer is built, so every budget is filled
+  unsigned backlog = 4;  // SDUs queued by random refill at each request
+  bool endless = false;  // refilled while an answer is built, so every budget is filled
 };
 
 struct SduSourceOptions {
@@ -104,11 +104,11 @@ struct SduSourceOptions {
   bool mute = false;          // takes requests and never answers
   bool break_budget = false;  // answers end past their budget
   SduShape shape = SduShape::kRandom;
-  double short_end_rate = 0;  // an answer's last fragment ends early
-  double extra_beat_rate = 0; // a whole fragment is followed by a beat past its length
-  bool random_occupancy = false;  // any 24-bit value instead of the queued words
-  double ready_rate = 1;      // sdu_req_ready high at this share of edges
-  double gap_rate = 0;        // cycles without a beat inside an answer
+  double short_end_rate = 0;       // an answer's last fragment ends early
+  double extra_beat_rate = 0;      // a whole fragment is followed by a beat past its length
+  bool random_occupancy = false;   // any 24-bit value instead of the queued words
+  double ready_rate = 1;           // sdu_req_ready high at this share of edges
+  double gap_rate = 0;             // cycles without a beat inside an answer
   uint64_t seed = 1;
 };
 
@@ -259,7 +259,7 @@ class OltReceiver {
   // bits from the first preamble bit, at least the burst's length
   UsBurstRecord burst(const BitString& bits, const UsGrant& grant, const UsProfile& profile,
                       const std::vector<UsAllocation>& allocations);
-  // parse an already descrambled packet, for tests that compare words
+  // an already descrambled packet, whose SDUs join the reassembly too
   UsBurstRecord packet(const std::vector<uint32_t>& words, const std::vector<UsAllocation>& allocations);
 
   const std::vector<ReceivedSdu>& sdus(unsigned tcont) const { return sdus_[tcont]; }
