@@ -49,7 +49,9 @@ module hbl_xgtc_us_framer #(
     input logic ploam_wr_push,
     input logic [MESSAGE_BITS-1:0] ploam_default,
     output logic [COUNT_BITS-1:0] ploam_count,
-    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events
+    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events,
+    // T-CONTs of a burst that ended UNDERRUN or ABANDONED, one pulse
+    output logic [Cfg.alloc_ids-1:0] lost_tconts
 );
 
   import hbl_pkg::*;
@@ -68,6 +70,9 @@ module hbl_xgtc_us_framer #(
   localparam int unsigned BURST_COUNT_BITS = $clog2(BURST_DEPTH + 1);
   localparam int unsigned PLOAM_STEPS = PLOAM_TX_WORDS / BUNDLE_WORDS;
   localparam int unsigned STEP_BITS = $clog2(PLOAM_STEPS);
+  localparam int unsigned OUTCOME_DEPTH = 32;
+  localparam int unsigned OUTCOME_BITS = $clog2(OUTCOME_DEPTH);
+  localparam int unsigned OUTCOME_COUNT_BITS = $clog2(OUTCOME_DEPTH + 1);
   localparam int unsigned IND_PLOAM_QUEUE = 8;
   localparam int unsigned IND_DYING_GASP = 0;
 
@@ -158,12 +163,14 @@ module hbl_xgtc_us_framer #(
   logic burst_room;
   logic drop;
   logic list_dropped_q;
+  logic alloc_taken;
 
   assign drop = verdict_valid && !verdict_head && alloc_head_valid;
   assign xgem_alloc_valid = verdict_valid && verdict_head && alloc_head_valid && (!list_first_q || burst_room);
   assign alloc_pop = drop || (xgem_alloc_valid && xgem_alloc_ready);
   assign verdict_pop = alloc_pop && alloc_head.last;
-  assign burst_push = xgem_alloc_valid && xgem_alloc_ready && list_first_q;
+  assign alloc_taken = xgem_alloc_valid && xgem_alloc_ready;
+  assign burst_push = alloc_taken && list_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +207,59 @@ module hbl_xgtc_us_framer #(
       burst_wr_q <= burst_wr_q + BURST_BITS'(burst_push);
       burst_rd_q <= burst_rd_q + BURST_BITS'(burst_pop);
       burst_count_q <= burst_count_q + BURST_COUNT_BITS'(burst_push) - BURST_COUNT_BITS'(burst_pop);
+    end
+  end
+
+  // T-CONTs of each issued burst until its outcome
+
+  // Written when the list's last allocation is taken, which is before the
+  // packet's TLAST and so before the outcome. The PHY keeps at most 32
+  // issued grants waiting for their outcome.
+  logic [     Cfg.alloc_ids-1:0]                    tcont_bit;
+  logic [     Cfg.alloc_ids-1:0]                    tcont_mask_q;
+  logic [     Cfg.alloc_ids-1:0]                    tcont_mask;
+  logic [     OUTCOME_DEPTH-1:0][Cfg.alloc_ids-1:0] outcome_tconts_q;
+  logic [      OUTCOME_BITS-1:0]                    outcome_wr_q;
+  logic [      OUTCOME_BITS-1:0]                    outcome_rd_q;
+  logic [OUTCOME_COUNT_BITS-1:0]                    outcome_count_q;
+  logic                                             outcome_push;
+  logic                                             outcome_pop;
+  logic                                             outcome_lost;
+
+  always_comb begin
+    tcont_bit = '0;
+    for (int t = 0; t < int'(Cfg.alloc_ids); t++) begin
+      if (alloc_head.tcont == TCONT_BITS'(t)) begin
+        tcont_bit[t] = 1'b1;
+      end
+    end
+  end
+
+  assign tcont_mask = (list_first_q ? '0 : tcont_mask_q) | tcont_bit;
+  assign outcome_push = alloc_taken && alloc_head.last;
+  assign outcome_pop = rsp_valid_q &&
+      (rsp_status_q inside {HBL_GRANT_SENT, HBL_GRANT_UNDERRUN, HBL_GRANT_ABANDONED});
+  assign outcome_lost = rsp_valid_q && (rsp_status_q inside {HBL_GRANT_UNDERRUN, HBL_GRANT_ABANDONED});
+
+  always_ff @(posedge clk) begin
+    if (alloc_taken) begin
+      tcont_mask_q <= tcont_mask;
+    end
+    if (outcome_push) begin
+      outcome_tconts_q[outcome_wr_q] <= tcont_mask;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_wr_q    <= '0;
+      outcome_rd_q    <= '0;
+      outcome_count_q <= '0;
+    end else begin
+      outcome_wr_q <= outcome_wr_q + OUTCOME_BITS'(outcome_push);
+      outcome_rd_q <= outcome_rd_q + OUTCOME_BITS'(outcome_pop);
+      outcome_count_q <= outcome_count_q + OUTCOME_COUNT_BITS'(outcome_push) -
+          OUTCOME_COUNT_BITS'(outcome_pop);
     end
   end
 
@@ -508,6 +568,14 @@ module hbl_xgtc_us_framer #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_tconts <= '0;
+    end else begin
+      lost_tconts <= outcome_lost ? outcome_tconts_q[outcome_rd_q] : '0;
+    end
+  end
+
 `ifndef SYNTHESIS
   // descriptor length of each issued list, 1 + 12 (PLOAMu) + sum of GrantSize + 1,
   // and the words of the packet being sent
@@ -520,9 +588,7 @@ module hbl_xgtc_us_framer #(
   logic    [BURST_BITS-1:0] expected_rd_q;
   length_t                  packet_words_q;
   length_t                  packet_words;
-  logic                     alloc_taken;
 
-  assign alloc_taken = xgem_alloc_valid && xgem_alloc_ready;
   assign list_words = (list_first_q ? length_t'(alloc_head.ploamu ? 14 : 2) : list_words_q) +
       length_t'(alloc_head.grant_size);
   assign packet_words = packet_words_q + length_t'($countones(m_tkeep));
@@ -587,6 +653,15 @@ module hbl_xgtc_us_framer #(
   assert property (@(posedge clk) disable iff (!rst_n)
       skid_pop && m_tlast |-> packet_words == expected_q[expected_rd_q])
   else $error("a packet differs from its descriptor's length");
+
+  ap_outcome_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_push |-> outcome_count_q != OUTCOME_COUNT_BITS'(OUTCOME_DEPTH) || outcome_pop)
+  else $error("more issued bursts waiting for their outcome than the PHY keeps");
+
+  ap_outcome_has_list :
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_pop |-> outcome_count_q != '0)
+  else $error("an outcome before its burst's list was taken");
 
   ap_ploam_order :
   assert property (@(posedge clk) disable iff (!rst_n) ploam_pop |-> build_q == B_PLOAM)

@@ -34,7 +34,8 @@ module lint_xgtc_us #(
     input logic ploam_wr_push,
     input logic [MESSAGE_BITS-1:0] ploam_default,
     output logic [3:0] ploam_count,
-    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events
+    output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events,
+    output logic [CFG.alloc_ids-1:0] lost_tconts
 );
 
   hbl_xgtc_us_framer #(
@@ -69,7 +70,8 @@ module lint_xgtc_us #(
       .ploam_wr_push   (ploam_wr_push),
       .ploam_default   (ploam_default),
       .ploam_count     (ploam_count),
-      .events          (events)
+      .events          (events),
+      .lost_tconts     (lost_tconts)
   );
 
 endmodule

@@ -56,6 +56,7 @@ module tb_xgtc_us #(
   logic [MESSAGE_BITS-1:0] ploam_default;
   logic [3:0] ploam_count;
   hbl_xgtc_us_event_t events;
+  logic [CFG.alloc_ids-1:0] lost_tconts;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -92,7 +93,8 @@ module tb_xgtc_us #(
       .ploam_wr_push   (ploam_wr_push),
       .ploam_default   (ploam_default),
       .ploam_count     (ploam_count),
-      .events          (events)
+      .events          (events),
+      .lost_tconts     (lost_tconts)
   );
 
   // vectors
@@ -129,62 +131,65 @@ module tb_xgtc_us #(
     hbl_sdu_tuser_t    user;
   } beat_t;
 
-  hbl_xgtc_alloc_t        list_allocs         [$];  // every list of the group, in grant order
-  hbl_xgtc_alloc_t        queue               [$];  // the allocation queue the framer reads
-  int                     list_sizes          [$];
-  logic            [ 3:0] verdict_status      [$];
-  logic            [ 3:0] outcome_status      [$];
-  logic                   outcome_mismatch    [$];
-  logic            [ 3:0] outcome_due         [$];
-  logic                   outcome_due_mismatch[$];
-  hbl_sdu_req_t           expected_requests   [$];
-  beat_t                  answer_beats        [$];
-  int                     answer_start        [$];
-  logic            [31:0] expected_words      [$];
-  int                     expected_lengths    [$];
-  int                     lists_pushed;
-  int                     verdicts_sent;
-  int                     packets_received;
-  int                     outcomes_sent;
-  int                     expected_events     [4];
-  int                     seen_dropped;
-  int                     seen_ploam;
-  int                     seen_default;
-  int                     seen_cut;
-  int                     seen_sent;
-  int                     seen_underrun;
-  int                     seen_abandoned;
-  int                     seen_mismatch;
-  int                     seen_built;
-  int                     wanted_sent;
-  int                     wanted_underrun;
-  int                     wanted_abandoned;
-  int                     wanted_mismatch;
-  int                     ready_mode;
-  int                     source_gap;
-  int                     verdict_gap;
-  int                     latency_max;
-  logic            [31:0] received            [$];
-  logic                   answer_active;
-  logic                   source_free;
-  logic                   line_reset;
-  logic                   rate_group;
-  longint                 rate_start;
-  real                    rate_words;
-  int                     resets;
-  int                     total_packets;
-  int                     total_dropped;
-  int                     total_cut;
-  int                     total_ploam;
-  int                     total_default;
-  int                     min_request_latency;
-  int                     min_packet_latency;
-  longint                 issued_time         [$];
-  longint                 answer_time         [$];
-  logic                   request_first       [$];
-  logic                   answer_first        [$];
-  logic                   packet_ploamu       [$];
-  logic                   packet_open;
+  hbl_xgtc_alloc_t list_allocs[$];  // every list of the group, in grant order
+  hbl_xgtc_alloc_t queue[$];  // the allocation queue the framer reads
+  int list_sizes[$];
+  logic [3:0] verdict_status[$];
+  logic [3:0] outcome_status[$];
+  logic outcome_mismatch[$];
+  logic [3:0] outcome_due[$];
+  logic outcome_due_mismatch[$];
+  hbl_sdu_req_t expected_requests[$];
+  beat_t answer_beats[$];
+  int answer_start[$];
+  logic [31:0] expected_words[$];
+  int expected_lengths[$];
+  int lists_pushed;
+  int verdicts_sent;
+  int packets_received;
+  int outcomes_sent;
+  int expected_events[4];
+  int seen_dropped;
+  int seen_ploam;
+  int seen_default;
+  int seen_cut;
+  int seen_sent;
+  int seen_underrun;
+  int seen_abandoned;
+  int seen_mismatch;
+  int seen_built;
+  int seen_lost[CFG.alloc_ids];
+  int wanted_lost[CFG.alloc_ids];
+  int wanted_sent;
+  int wanted_underrun;
+  int wanted_abandoned;
+  int wanted_mismatch;
+  int ready_mode;
+  int source_gap;
+  int verdict_gap;
+  int latency_max;
+  logic [31:0] received[$];
+  logic answer_active;
+  logic source_free;
+  logic line_reset;
+  logic rate_group;
+  longint rate_start;
+  real rate_words;
+  int resets;
+  int total_packets;
+  int total_dropped;
+  int total_cut;
+  int total_ploam;
+  int total_default;
+  int total_lost;
+  int min_request_latency;
+  int min_packet_latency;
+  longint issued_time[$];
+  longint answer_time[$];
+  logic request_first[$];
+  logic answer_first[$];
+  logic packet_ploamu[$];
+  logic packet_open;
 
   // the line domain in reset: every queue of the bench is emptied
   task automatic line_reset_now();
@@ -344,6 +349,15 @@ module tb_xgtc_us #(
           4'(HBL_GRANT_UNDERRUN): wanted_underrun++;
           default: wanted_abandoned++;
         endcase
+        // a lost burst counts once for each T-CONT that it carries
+        if (outcome_status[g] != 4'(HBL_GRANT_SENT)) begin
+          for (int t = 0; t < CFG.alloc_ids; t++) begin
+            bit carried;
+            carried = 1'b0;
+            foreach (allocs[a]) carried |= (int'(allocs[a].tcont) == t);
+            wanted_lost[t] += int'(carried);
+          end
+        end
         wanted_mismatch += int'(outcome_mismatch[g]);
       end
     end
@@ -567,6 +581,7 @@ module tb_xgtc_us #(
       seen_abandoned += int'(events.burst_abandoned);
       seen_mismatch += int'(events.length_mismatch);
       seen_built += int'(events.packet_built);
+      for (int t = 0; t < CFG.alloc_ids; t++) seen_lost[t] += int'(lost_tconts[t]);
     end
   end
 
@@ -596,6 +611,7 @@ module tb_xgtc_us #(
     total_cut = 0;
     total_ploam = 0;
     total_default = 0;
+    total_lost = 0;
     min_request_latency = 1 << 30;
     min_packet_latency = 1 << 30;
     rate_words = 0.0;
@@ -647,6 +663,8 @@ module tb_xgtc_us #(
       seen_abandoned = 0;
       seen_mismatch = 0;
       seen_built = 0;
+      foreach (seen_lost[t]) seen_lost[t] = 0;
+      foreach (wanted_lost[t]) wanted_lost[t] = 0;
       read_group(group);
       if (rate_group) begin
         ready_mode  = 0;
@@ -723,6 +741,18 @@ module tb_xgtc_us #(
              packets_wanted
              ));
       end
+      foreach (seen_lost[t]) begin
+        total_lost += seen_lost[t];
+        if (seen_lost[t] != wanted_lost[t]) begin
+          fail($sformatf(
+               "group %0d T-CONT %0d lost in %0d bursts, expected %0d",
+               group,
+               t,
+               seen_lost[t],
+               wanted_lost[t]
+               ));
+        end
+      end
     end
     if (p != word_count) begin
       fail($sformatf("vectors end at word %0d of %0d", p, word_count));
@@ -738,7 +768,8 @@ module tb_xgtc_us #(
     if (rate_words <= real'(WIDTH / 32)) begin
       fail("back-to-back small SDUs do not reach the line rate");
     end
-    if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0) begin
+    $display("%0d T-CONT counts of lost bursts", total_lost);
+    if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0 || total_lost == 0) begin
       fail("the vectors left a case unexercised");
     end
     if (errors == 0) begin
