@@ -1,24 +1,27 @@
-module hbl_xgtc_regs_counters (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-    input  logic                     [          hbl_xgtc_regs_pkg::COUNTERS-1:0] events,
-    input  logic                                                                 snapshot,
-    input  logic                     [hbl_xgtc_regs_pkg::COUNTER_INDEX_BITS-1:0] index,
-    output hbl_xgtc_regs_pkg::data_t                                             rdata
+module hbl_xgtc_regs_counters #(
+    parameter  int unsigned COUNT      = hbl_xgtc_regs_pkg::COUNTERS,
+    localparam int unsigned INDEX_BITS = (COUNT > 1) ? $clog2(COUNT) : 1
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                     [     COUNT-1:0] events,
+    input  logic                                      snapshot,
+    input  logic                     [INDEX_BITS-1:0] index,
+    output hbl_xgtc_regs_pkg::data_t                  rdata
 );
 
   import hbl_xgtc_regs_pkg::*;
 
   // running counts
 
-  data_t [COUNTERS-1:0] counts;
-  data_t [COUNTERS-1:0] shadow;
+  data_t [COUNT-1:0] counts;
+  data_t [COUNT-1:0] shadow;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counts <= '0;
     end else begin
-      for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
+      for (int unsigned counter = 0; counter < COUNT; counter++) begin
         if (events[counter]) begin
           counts[counter] <= counts[counter] + 1'b1;
         end
@@ -38,6 +41,6 @@ module hbl_xgtc_regs_counters (
     end
   end
 
-  assign rdata = (32'(index) < COUNTERS) ? shadow[index] : '0;
+  assign rdata = (32'(index) < COUNT) ? shadow[index] : '0;
 
 endmodule

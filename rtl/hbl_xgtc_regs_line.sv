@@ -30,6 +30,8 @@ module hbl_xgtc_regs_line #(
     input hbl_xgtc_pkg::hbl_bwmap_event_t bwmap_events,
     input hbl_xgtc_pkg::hbl_ploam_rx_event_t ploam_rx_events,
     input hbl_xgtc_pkg::hbl_xgem_rx_event_t xgem_rx_events,
+    input hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t us_events,
+    input logic [Cfg.alloc_ids-1:0] lost_tconts,
     // upstream settings
     output logic [hbl_xgtc_regs_pkg::FEC_PROFILES-1:0] fec_on,
     output logic [hbl_xgtc_regs_pkg::RANDOM_RANGE_BITS-1:0] random_range,
@@ -48,6 +50,7 @@ module hbl_xgtc_regs_line #(
   localparam int unsigned BEAT_CYCLES = 4;
   localparam int unsigned ONU_ID_BITS = hbl_xgtc_pkg::ONU_ID_BITS;
   localparam logic [TX_COUNT_BITS-1:0] TX_DEPTH = TX_COUNT_BITS'(Cfg.ploam_tx_depth);
+  localparam int unsigned TCONT_INDEX_BITS = (Cfg.alloc_ids > 1) ? $clog2(Cfg.alloc_ids) : 1;
 
   // request synchronizer
 
@@ -128,10 +131,12 @@ module hbl_xgtc_regs_line #(
   logic [RX_WORD_BITS-1:0] tx_index;
   logic [RX_WORD_BITS-1:0] default_index;
   logic [COUNTER_INDEX_BITS-1:0] counter_index;
+  logic [TCONT_INDEX_BITS-1:0] tcont_index;
   logic rx_hit;
   logic tx_hit;
   logic default_hit;
   logic counter_hit;
+  logic tcont_hit;
 
   assign write_strobe  = access_valid && access.write;
   assign read_strobe   = access_valid && !access.write;
@@ -140,10 +145,12 @@ module hbl_xgtc_regs_line #(
   assign tx_index      = RX_WORD_BITS'(access.word - word_of(REG_PLOAM_TX_DATA));
   assign default_index = RX_WORD_BITS'(access.word - word_of(REG_PLOAM_DEFAULT));
   assign counter_index = COUNTER_INDEX_BITS'(access.word - word_of(REG_COUNTER_BASE));
+  assign tcont_index   = TCONT_INDEX_BITS'(access.word - word_of(REG_TCONT_LOST_BASE));
   assign rx_hit        = in_window(access.word, REG_PLOAM_RX_DATA, RX_WINDOW_WORDS);
   assign tx_hit        = in_window(access.word, REG_PLOAM_TX_DATA, MESSAGE_WORDS);
   assign default_hit   = in_window(access.word, REG_PLOAM_DEFAULT, MESSAGE_WORDS);
   assign counter_hit   = in_window(access.word, REG_COUNTER_BASE, COUNTERS);
+  assign tcont_hit     = in_window(access.word, REG_TCONT_LOST_BASE, Cfg.alloc_ids);
 
   function automatic logic hit(word_t word, addr_t addr);
     return word == word_of(addr);
@@ -276,10 +283,12 @@ module hbl_xgtc_regs_line #(
 
   // counters
 
-  logic  [COUNTERS-1:0] counted;
-  logic  [COUNTERS-1:0] counted_q;
-  logic                 snapshot;
-  data_t                counter_rdata;
+  logic  [     COUNTERS-1:0] counted;
+  logic  [     COUNTERS-1:0] counted_q;
+  logic  [Cfg.alloc_ids-1:0] lost_q;
+  logic                      snapshot;
+  data_t                     counter_rdata;
+  data_t                     tcont_rdata;
 
   always_comb begin
     counted                         = '0;
@@ -304,25 +313,49 @@ module hbl_xgtc_regs_line #(
     counted[CNT_XGEM_LOSS_HEC]      = xgem_rx_events.loss_hec;
     counted[CNT_XGEM_LOSS_ERRORED]  = xgem_rx_events.loss_errored;
     counted[CNT_XGEM_LOSS_PLI]      = xgem_rx_events.loss_pli;
+    counted[CNT_GRANTS_REJECTED]    = us_events.list_dropped;
+    counted[CNT_PACKETS_BUILT]      = us_events.packet_built;
+    counted[CNT_BURSTS_SENT]        = us_events.burst_sent;
+    counted[CNT_BURSTS_UNDERRUN]    = us_events.burst_underrun;
+    counted[CNT_BURSTS_ABANDONED]   = us_events.burst_abandoned;
+    counted[CNT_LENGTH_MISMATCHES]  = us_events.length_mismatch;
+    counted[CNT_BUDGET_CUTS]        = us_events.budget_cut;
+    counted[CNT_PLOAM_SENT]         = us_events.ploam_sent;
+    counted[CNT_PLOAM_DEFAULT_SENT] = us_events.ploam_default_sent;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counted_q <= '0;
+      lost_q    <= '0;
       snapshot  <= 1'b0;
     end else begin
       counted_q <= counted;
+      lost_q    <= lost_tconts;
       snapshot  <= write_strobe && hit(access.word, REG_SNAPSHOT) && wdata[SNAPSHOT_TAKE_BIT];
     end
   end
 
-  hbl_xgtc_regs_counters u_counters (
+  hbl_xgtc_regs_counters #(
+      .COUNT(COUNTERS)
+  ) u_counters (
       .clk     (clk),
       .rst_n   (rst_n),
       .events  (counted_q),
       .snapshot(snapshot),
       .index   (counter_index),
       .rdata   (counter_rdata)
+  );
+
+  hbl_xgtc_regs_counters #(
+      .COUNT(Cfg.alloc_ids)
+  ) u_tcont_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .events  (lost_q),
+      .snapshot(snapshot),
+      .index   (tcont_index),
+      .rdata   (tcont_rdata)
   );
 
   // interrupts
@@ -347,6 +380,11 @@ module hbl_xgtc_regs_line #(
         || xgem_rx_events.loss_pli;
     events[IRQ_XGEM_ERRORED] = xgem_rx_events.frame_errored;
     events[IRQ_PLOAM_TX_REFUSED] = tx_refused;
+    events[IRQ_GRANT_REJECTED] = us_events.list_dropped;
+    events[IRQ_BURST_UNDERRUN] = us_events.burst_underrun;
+    events[IRQ_BURST_ABANDONED] = us_events.burst_abandoned;
+    events[IRQ_LENGTH_MISMATCH] = us_events.length_mismatch;
+    events[IRQ_BUDGET_CUT] = us_events.budget_cut;
   end
 
   assign irq_clear = (write_strobe && hit(access.word, REG_IRQ_STATUS)) ? wdata[IRQ_BITS-1:0] : '0;
@@ -376,6 +414,8 @@ module hbl_xgtc_regs_line #(
       rdata = (32'(default_index) < MESSAGE_WORDS) ? default_words[default_index] : '0;
     end else if (counter_hit) begin
       rdata = counter_rdata;
+    end else if (tcont_hit) begin
+      rdata = tcont_rdata;
     end else begin
       unique case (access.word)
         word_of(

@@ -33,6 +33,7 @@ package hbl_xgtc_regs_pkg;
   localparam addr_t REG_PLOAM_TX_DATA = 12'h200;
   localparam addr_t REG_PLOAM_DEFAULT = 12'h240;
   localparam addr_t REG_COUNTER_BASE = 12'h300;
+  localparam addr_t REG_TCONT_LOST_BASE = 12'h380;
   localparam addr_t REG_ALLOC_BASE = 12'h400;
   localparam addr_t REG_PORT_BASE = 12'h800;
 
@@ -65,7 +66,16 @@ package hbl_xgtc_regs_pkg;
   localparam int unsigned CNT_XGEM_LOSS_HEC = 18;
   localparam int unsigned CNT_XGEM_LOSS_ERRORED = 19;
   localparam int unsigned CNT_XGEM_LOSS_PLI = 20;
-  localparam int unsigned COUNTERS = 21;
+  localparam int unsigned CNT_GRANTS_REJECTED = 21;
+  localparam int unsigned CNT_PACKETS_BUILT = 22;
+  localparam int unsigned CNT_BURSTS_SENT = 23;
+  localparam int unsigned CNT_BURSTS_UNDERRUN = 24;
+  localparam int unsigned CNT_BURSTS_ABANDONED = 25;
+  localparam int unsigned CNT_LENGTH_MISMATCHES = 26;
+  localparam int unsigned CNT_BUDGET_CUTS = 27;
+  localparam int unsigned CNT_PLOAM_SENT = 28;
+  localparam int unsigned CNT_PLOAM_DEFAULT_SENT = 29;
+  localparam int unsigned COUNTERS = 30;
   localparam int unsigned COUNTER_INDEX_BITS = $clog2(COUNTERS);
 
   // reset values
@@ -118,7 +128,12 @@ package hbl_xgtc_regs_pkg;
   localparam int unsigned IRQ_XGEM_LOSS = 9;
   localparam int unsigned IRQ_XGEM_ERRORED = 10;
   localparam int unsigned IRQ_PLOAM_TX_REFUSED = 11;
-  localparam int unsigned IRQ_BITS = 12;
+  localparam int unsigned IRQ_GRANT_REJECTED = 12;
+  localparam int unsigned IRQ_BURST_UNDERRUN = 13;
+  localparam int unsigned IRQ_BURST_ABANDONED = 14;
+  localparam int unsigned IRQ_LENGTH_MISMATCH = 15;
+  localparam int unsigned IRQ_BUDGET_CUT = 16;
+  localparam int unsigned IRQ_BITS = 17;
 
   typedef logic [IRQ_BITS-1:0] irq_t;
 
@@ -170,6 +185,8 @@ package hbl_xgtc_regs_pkg;
         word, REG_PLOAM_DEFAULT, MESSAGE_WORDS
     ) || in_window(
         word, REG_COUNTER_BASE, COUNTERS
+    ) || in_window(
+        word, REG_TCONT_LOST_BASE, cfg.alloc_ids
     ) || in_window(
         word, REG_ALLOC_BASE, cfg.alloc_ids
     ) || in_window(

@@ -60,7 +60,21 @@
 #define HBL_XGTC_XGEM_LOSS_HEC_OFFSET       0x348u
 #define HBL_XGTC_XGEM_LOSS_ERRORED_OFFSET   0x34Cu
 #define HBL_XGTC_XGEM_LOSS_PLI_OFFSET       0x350u
-#define HBL_XGTC_COUNTERS                   21u
+#define HBL_XGTC_GRANTS_REJECTED_OFFSET     0x354u
+#define HBL_XGTC_PACKETS_BUILT_OFFSET       0x358u
+#define HBL_XGTC_BURSTS_SENT_OFFSET         0x35Cu
+#define HBL_XGTC_BURSTS_UNDERRUN_OFFSET     0x360u
+#define HBL_XGTC_BURSTS_ABANDONED_OFFSET    0x364u
+#define HBL_XGTC_LENGTH_MISMATCHES_OFFSET   0x368u
+#define HBL_XGTC_BUDGET_CUTS_OFFSET         0x36Cu
+#define HBL_XGTC_PLOAM_SENT_OFFSET          0x370u
+#define HBL_XGTC_PLOAM_DEFAULT_SENT_OFFSET  0x374u
+#define HBL_XGTC_COUNTERS                   30u
+
+/* bursts lost after their packet was built, for T-CONT a below
+   BUILD.alloc_ids, values as of the last snapshot */
+
+#define HBL_XGTC_TCONT_LOST_OFFSET(a)       (0x380u + 4u * (a))
 
 /* reset values */
 
@@ -125,7 +139,12 @@
 #define HBL_XGTC_IRQ_XGEM_LOSS_SHIFT         9u
 #define HBL_XGTC_IRQ_XGEM_ERRORED_SHIFT      10u
 #define HBL_XGTC_IRQ_PLOAM_TX_REFUSED_SHIFT  11u
-#define HBL_XGTC_IRQ_MASK                    0x00000FFFu
+#define HBL_XGTC_IRQ_GRANT_REJECTED_SHIFT    12u
+#define HBL_XGTC_IRQ_BURST_UNDERRUN_SHIFT    13u
+#define HBL_XGTC_IRQ_BURST_ABANDONED_SHIFT   14u
+#define HBL_XGTC_IRQ_LENGTH_MISMATCH_SHIFT   15u
+#define HBL_XGTC_IRQ_BUDGET_CUT_SHIFT        16u
+#define HBL_XGTC_IRQ_MASK                    0x0001FFFFu
 
 /* SNAPSHOT */
 

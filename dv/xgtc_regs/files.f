@@ -1,6 +1,7 @@
 rtl/hbl_pkg.sv
 rtl/hbl_xgtc_pkg.sv
 rtl/hbl_xgtc_regs_pkg.sv
+rtl/hbl_xgtc_us_framer_pkg.sv
 rtl/hbl_sync.sv
 rtl/hbl_reset_sync.sv
 rtl/hbl_xgtc_regs_apb.sv

@@ -12,8 +12,10 @@ module tb_xgtc_regs #(
   localparam int TX_DEPTH = Cfg.ploam_tx_depth;
   localparam int MESSAGE_WORDS = 12;
   localparam int MESSAGE_BITS = 384;
-  localparam int COUNTERS = 21;
-  localparam int IRQ_BITS = 12;
+  localparam int COUNTERS = 30;
+  // the T-CONT counters follow the counter table in the event fields
+  localparam int COUNTED = COUNTERS + ALLOCS;
+  localparam int IRQ_BITS = 17;
 
   localparam int PCLK_HALF = 5000;
   localparam int PCLK_PERIOD = 2 * PCLK_HALF;
@@ -44,6 +46,7 @@ module tb_xgtc_regs #(
   localparam addr_t PLOAM_TX_DATA = 12'h200;
   localparam addr_t PLOAM_DEFAULT = 12'h240;
   localparam addr_t COUNTER_BASE = 12'h300;
+  localparam addr_t TCONT_LOST_BASE = 12'h380;
   localparam addr_t ALLOC_BASE = 12'h400;
   localparam addr_t PORT_BASE = 12'h800;
 
@@ -68,6 +71,12 @@ module tb_xgtc_regs #(
   localparam int XGEM_LOSS = 9;
   localparam int XGEM_ERRORED = 10;
   localparam int PLOAM_TX_REFUSED = 11;
+  localparam int GRANT_REJECTED = 12;
+  localparam int BURST_UNDERRUN = 13;
+  localparam int BURST_ABANDONED = 14;
+  localparam int LENGTH_MISMATCH = 15;
+  localparam int BUDGET_CUT = 16;
+  localparam data_t IRQ_ALL = 32'h0001_FFFF;
 
   // clocks and resets
 
@@ -103,39 +112,41 @@ module tb_xgtc_regs #(
 
   // device under test
 
-  logic                              [            11:0] paddr;
-  logic                                                 psel;
-  logic                                                 penable;
-  logic                                                 pwrite;
-  logic                              [            31:0] pwdata;
-  logic                              [             3:0] pstrb;
-  logic                              [            31:0] prdata;
-  logic                                                 pready;
-  logic                                                 pslverr;
-  logic                                                 irq;
-  logic                              [             9:0] onu_id;
-  logic                                                 onu_id_valid;
-  hbl_xgtc_pkg::hbl_alloc_entry_t    [      ALLOCS-1:0] alloc_table;
-  hbl_xgtc_pkg::hbl_port_entry_t     [       PORTS-1:0] port_table;
-  logic                                                 ploam_rd_en;
-  logic                              [             3:0] ploam_rd_word;
-  logic                                                 ploam_rd_valid;
-  logic                              [            31:0] ploam_rd_data;
-  logic                                                 ploam_pop;
-  logic                              [             4:0] ploam_count;
-  hbl_xgtc_pkg::hbl_parse_event_t                       parse_events;
-  hbl_xgtc_pkg::hbl_bwmap_event_t                       bwmap_events;
-  hbl_xgtc_pkg::hbl_ploam_rx_event_t                    ploam_rx_events;
-  hbl_xgtc_pkg::hbl_xgem_rx_event_t                     xgem_rx_events;
-  logic                              [             3:0] fec_on;
-  logic                              [            15:0] random_range;
-  logic                              [            31:0] random_seed;
-  logic                                                 random_seed_load;
-  logic                              [             8:0] ind;
-  logic                              [MESSAGE_BITS-1:0] ploam_tx_message;
-  logic                                                 ploam_tx_push;
-  logic                              [MESSAGE_BITS-1:0] ploam_default;
-  logic                              [             3:0] ploam_tx_count;
+  logic                                       [            11:0] paddr;
+  logic                                                          psel;
+  logic                                                          penable;
+  logic                                                          pwrite;
+  logic                                       [            31:0] pwdata;
+  logic                                       [             3:0] pstrb;
+  logic                                       [            31:0] prdata;
+  logic                                                          pready;
+  logic                                                          pslverr;
+  logic                                                          irq;
+  logic                                       [             9:0] onu_id;
+  logic                                                          onu_id_valid;
+  hbl_xgtc_pkg::hbl_alloc_entry_t             [      ALLOCS-1:0] alloc_table;
+  hbl_xgtc_pkg::hbl_port_entry_t              [       PORTS-1:0] port_table;
+  logic                                                          ploam_rd_en;
+  logic                                       [             3:0] ploam_rd_word;
+  logic                                                          ploam_rd_valid;
+  logic                                       [            31:0] ploam_rd_data;
+  logic                                                          ploam_pop;
+  logic                                       [             4:0] ploam_count;
+  hbl_xgtc_pkg::hbl_parse_event_t                                parse_events;
+  hbl_xgtc_pkg::hbl_bwmap_event_t                                bwmap_events;
+  hbl_xgtc_pkg::hbl_ploam_rx_event_t                             ploam_rx_events;
+  hbl_xgtc_pkg::hbl_xgem_rx_event_t                              xgem_rx_events;
+  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                    us_events;
+  logic                                       [      ALLOCS-1:0] lost_tconts;
+  logic                                       [             3:0] fec_on;
+  logic                                       [            15:0] random_range;
+  logic                                       [            31:0] random_seed;
+  logic                                                          random_seed_load;
+  logic                                       [             8:0] ind;
+  logic                                       [MESSAGE_BITS-1:0] ploam_tx_message;
+  logic                                                          ploam_tx_push;
+  logic                                       [MESSAGE_BITS-1:0] ploam_default;
+  logic                                       [             3:0] ploam_tx_count;
 
   hbl_xgtc_regs #(
       .Cfg(Cfg)
@@ -169,6 +180,8 @@ module tb_xgtc_regs #(
       .bwmap_events    (bwmap_events),
       .ploam_rx_events (ploam_rx_events),
       .xgem_rx_events  (xgem_rx_events),
+      .us_events       (us_events),
+      .lost_tconts     (lost_tconts),
       .fec_on          (fec_on),
       .random_range    (random_range),
       .random_seed     (random_seed),
@@ -232,6 +245,10 @@ module tb_xgtc_regs #(
     return addr >= base && addr < base + addr_t'(4 * words);
   endfunction
 
+  function automatic addr_t counter_addr(int k);
+    return (k < COUNTERS) ? COUNTER_BASE + addr_t'(4 * k) : TCONT_LOST_BASE + addr_t'(4 * (k - COUNTERS));
+  endfunction
+
   function automatic int index_of(addr_t addr, addr_t base);
     return (int'(addr) - int'(base)) / 4;
   endfunction
@@ -246,7 +263,7 @@ module tb_xgtc_regs #(
   function automatic void model_write(addr_t addr, data_t data);
     case (addr)
       ONU_ID: m_onu_id = data & ONU_ID_MASK;
-      IRQ_ENABLE: m_irq_enable = data & 32'h0000_0FFF;
+      IRQ_ENABLE: m_irq_enable = data & IRQ_ALL;
       FEC_CTRL: m_fec = data & 32'h0000_000F;
       RANDOM_DELAY: m_range = data & 32'h0000_FFFF;
       RANDOM_SEED: m_seed = (data == 0) ? 32'd1 : data;
@@ -385,11 +402,11 @@ module tb_xgtc_regs #(
 
   // events and their expected counts
 
-  localparam int EVENT_FIELDS = 21;
+  localparam int EVENT_FIELDS = COUNTED;
 
   bit                             events_on;
   int unsigned                    event_percent;
-  longint                         expected_counts[COUNTERS];
+  longint                         expected_counts[COUNTED];
   logic        [EVENT_FIELDS-1:0] forced_events;
 
   // event field k feeds counter k, in the order of the counter table
@@ -415,6 +432,18 @@ module tb_xgtc_regs #(
         loss_errored: fields[19],
         loss_pli: fields[20]
     };
+    us_events <= '{
+        list_dropped: fields[21],
+        packet_built: fields[22],
+        burst_sent: fields[23],
+        burst_underrun: fields[24],
+        burst_abandoned: fields[25],
+        length_mismatch: fields[26],
+        budget_cut: fields[27],
+        ploam_sent: fields[28],
+        ploam_default_sent: fields[29]
+    };
+    lost_tconts <= fields[EVENT_FIELDS-1:COUNTERS];
   endtask
 
   always @(posedge clk_line or negedge rst_line_n) begin
@@ -450,6 +479,11 @@ module tb_xgtc_regs #(
       12: bits[PLOAM_RX_OVERFLOW] = 1'b1;
       14: bits[XGEM_ERRORED] = 1'b1;
       18, 19, 20: bits[XGEM_LOSS] = 1'b1;
+      21: bits[GRANT_REJECTED] = 1'b1;
+      24: bits[BURST_UNDERRUN] = 1'b1;
+      25: bits[BURST_ABANDONED] = 1'b1;
+      26: bits[LENGTH_MISMATCH] = 1'b1;
+      27: bits[BUDGET_CUT] = 1'b1;
       default: bits = '0;
     endcase
     return bits;
@@ -580,7 +614,7 @@ module tb_xgtc_regs #(
       read_check(PLOAM_TX_DATA + addr_t'(4 * k), '0);
       read_check(PLOAM_DEFAULT + addr_t'(4 * k), '0);
     end
-    for (int k = 0; k < COUNTERS; k++) read_check(COUNTER_BASE + addr_t'(4 * k), '0);
+    for (int k = 0; k < COUNTED; k++) read_check(counter_addr(k), '0);
     for (int a = 0; a < ALLOCS; a++) read_check(ALLOC_BASE + addr_t'(4 * a), '0);
     for (int p = 0; p < PORTS; p++) read_check(PORT_BASE + addr_t'(4 * p), '0);
     if (irq) fail("irq after reset");
@@ -601,11 +635,11 @@ module tb_xgtc_regs #(
         12'h230,
         12'h270,
         12'h2FC,
-        12'h354,
-        12'h3FC,
+        12'h378,
         12'h7FC,
         12'hFFC
     };
+    if (ALLOCS < 32) holes.push_back(TCONT_LOST_BASE + addr_t'(4 * ALLOCS));
     holes.push_back(ALLOC_BASE + addr_t'(4 * ALLOCS));
     holes.push_back(PORT_BASE + addr_t'(4 * PORTS));
     foreach (holes[i]) begin
@@ -746,15 +780,15 @@ module tb_xgtc_regs #(
     end
   endtask
 
-  task automatic read_counters(output data_t values[COUNTERS]);
-    for (int k = 0; k < COUNTERS; k++) read_ok(COUNTER_BASE + addr_t'(4 * k), values[k]);
+  task automatic read_counters(output data_t values[COUNTED]);
+    for (int k = 0; k < COUNTED; k++) read_ok(counter_addr(k), values[k]);
   endtask
 
   task automatic snapshot_phase();
-    data_t  values [COUNTERS];
-    data_t  again  [COUNTERS];
-    longint earlier[COUNTERS];
-    longint after  [COUNTERS];
+    data_t  values [COUNTED];
+    data_t  again  [COUNTED];
+    longint earlier[COUNTED];
+    longint after  [COUNTED];
 
     // quiet: the snapshot holds every event counted
     for (int round = 0; round < 3; round++) begin
@@ -765,7 +799,7 @@ module tb_xgtc_regs #(
       line_idle(8);
       write_ok(SNAPSHOT, 32'h1);
       read_counters(values);
-      for (int k = 0; k < COUNTERS; k++) begin
+      for (int k = 0; k < COUNTED; k++) begin
         if (longint'(values[k]) != expected_counts[k])
           fail($sformatf("counter %0d read %0d, expected %0d", k, values[k], expected_counts[k]));
       end
@@ -793,7 +827,7 @@ module tb_xgtc_regs #(
       after     = expected_counts;
       events_on = 1'b0;
       read_counters(values);
-      for (int k = 0; k < COUNTERS; k++) begin
+      for (int k = 0; k < COUNTED; k++) begin
         if (longint'(values[k]) < earlier[k] || longint'(values[k]) > after[k])
           fail($sformatf(
                "counter %0d read %0d outside %0d to %0d", k, values[k], earlier[k], after[k]));
@@ -806,7 +840,7 @@ module tb_xgtc_regs #(
     data_t status;
 
     line_idle(8);
-    write_ok(IRQ_STATUS, 32'hFFF);
+    write_ok(IRQ_STATUS, IRQ_ALL);
     read_check(IRQ_STATUS, '0);
 
     // each event field sets exactly its bit
@@ -848,12 +882,12 @@ module tb_xgtc_regs #(
     // an event that keeps arriving through the clearing write keeps its bit
     forced_events[18] = 1'b1;
     line_idle(4);
-    write_ok(IRQ_STATUS, 32'hFFF);
+    write_ok(IRQ_STATUS, IRQ_ALL);
     forced_events = '0;
     line_idle(6);
     read_ok(IRQ_STATUS, status);
     if (status != (32'h1 << XGEM_LOSS)) fail($sformatf("race left IRQ_STATUS 0x%03h", status));
-    write_ok(IRQ_STATUS, 32'hFFF);
+    write_ok(IRQ_STATUS, IRQ_ALL);
 
     // an event whose last pulse lands in the cycle of the clearing write
     // keeps its bit; the event stops once the line side has taken the write
@@ -865,7 +899,7 @@ module tb_xgtc_regs #(
       #1 forced_events = EVENT_FIELDS'(1) << field;
       line_idle(4);
       fork
-        write_ok(IRQ_STATUS, 32'hFFF);
+        write_ok(IRQ_STATUS, IRQ_ALL);
         begin
           do begin
             @(posedge clk_line);
@@ -876,7 +910,7 @@ module tb_xgtc_regs #(
       join
       line_idle(6);
       read_check(IRQ_STATUS, 32'(bits));
-      write_ok(IRQ_STATUS, 32'hFFF);
+      write_ok(IRQ_STATUS, IRQ_ALL);
       read_check(IRQ_STATUS, '0);
     end
     write_ok(IRQ_ENABLE, '0);
@@ -953,13 +987,13 @@ module tb_xgtc_regs #(
       #1 ploam_tx_count = 4'(count);
       read_check(PLOAM_TX_STATUS, 32'(count));
     end
-    write_ok(IRQ_STATUS, 32'hFFF);
+    write_ok(IRQ_STATUS, IRQ_ALL);
     pushes_before = pushes_seen;
     write_ok(PLOAM_TX_CTRL, 32'h1);
     if (pushes_seen != pushes_before) fail("send into a full FIFO pushed");
     line_idle(6);
     read_check(IRQ_STATUS, 32'h1 << PLOAM_TX_REFUSED);
-    write_ok(IRQ_STATUS, 32'hFFF);
+    write_ok(IRQ_STATUS, IRQ_ALL);
     @(posedge clk_line);
     #1 ploam_tx_count = 4'(TX_DEPTH - 1);
     write_ok(PLOAM_TX_CTRL, 32'h1);
