@@ -1,12 +1,21 @@
 // packages
 hbl_xgtc_pkg.sv
 hbl_xgtc_regs_pkg.sv
+hbl_xgtc_us_framer_pkg.sv
 
 // downstream
 hbl_xgtc_ds_parse.sv
 hbl_xgtc_ploam_rx.sv
 hbl_xgem_rx_delineate.sv
 hbl_xgem_rx.sv
+
+// upstream
+hbl_xgtc_bwmap_fifo.sv
+hbl_xgtc_bwmap_grant.sv
+hbl_xgtc_bwmap.sv
+hbl_xgem_tx.sv
+hbl_xgtc_ploam_tx.sv
+hbl_xgtc_us_framer.sv
 
 // registers
 hbl_xgtc_regs_apb.sv

@@ -17,8 +17,6 @@ module hbl_xgtc #(
     input  logic                   [       W-1:0] s_ds_tdata,
     input  logic                                  s_ds_tlast,
     input  hbl_pkg::hbl_ds_tuser_t                s_ds_tuser,
-    // the bandwidth map and the upstream framer are not yet built
-    /* verilator lint_off UNUSEDSIGNAL */
     // grants to the PHY
     output logic                                  grant_req_valid,
     input  logic                                  grant_req_ready,
@@ -48,7 +46,6 @@ module hbl_xgtc #(
     input  logic                                  s_sdu_tlast,
     input  sdu_tuser_t                            s_sdu_tuser,
     input  logic                                  dying_gasp,
-    /* verilator lint_on UNUSEDSIGNAL */
     // APB4
     input  logic                                  pclk,
     input  logic                                  presetn,
@@ -165,8 +162,6 @@ module hbl_xgtc #(
 
   // registers
 
-  // read by the bandwidth map and the upstream framer once they are connected
-  /* verilator lint_off UNUSEDSIGNAL */
   hbl_alloc_entry_t [Cfg.alloc_ids-1:0] alloc_table;
   logic [hbl_xgtc_regs_pkg::FEC_PROFILES-1:0] fec_on;
   logic [hbl_xgtc_regs_pkg::RANDOM_RANGE_BITS-1:0] random_range;
@@ -176,8 +171,9 @@ module hbl_xgtc #(
   logic [MESSAGE_BITS-1:0] ploam_tx_message;
   logic ploam_tx_push;
   logic [MESSAGE_BITS-1:0] ploam_default;
-  /* verilator lint_on UNUSEDSIGNAL */
   hbl_bwmap_event_t bwmap_events;
+  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t us_events;
+  logic [Cfg.alloc_ids-1:0] lost_tconts;
   logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count;
 
   hbl_xgtc_regs #(
@@ -212,6 +208,8 @@ module hbl_xgtc #(
       .bwmap_events    (bwmap_events),
       .ploam_rx_events (ploam_rx_events),
       .xgem_rx_events  (xgem_rx_events),
+      .us_events       (us_events),
+      .lost_tconts     (lost_tconts),
       .fec_on          (fec_on),
       .random_range    (random_range),
       .random_seed     (random_seed),
@@ -223,19 +221,90 @@ module hbl_xgtc #(
       .ploam_tx_count  (ploam_tx_count)
   );
 
-  // bandwidth map and upstream, not yet connected: no grant, payload or request
+  // bandwidth map
 
-  assign bwmap_events    = '0;
-  assign ploam_tx_count  = '0;
-  assign grant_req_valid = 1'b0;
-  assign grant_req       = '0;
-  assign m_us_tvalid     = 1'b0;
-  assign m_us_tdata      = '0;
-  assign m_us_tkeep      = '0;
-  assign m_us_tlast      = 1'b0;
-  assign sdu_req_valid   = 1'b0;
-  assign sdu_req         = '0;
-  assign s_sdu_tready    = 1'b0;
+  localparam int unsigned QUEUE_DEPTH = Cfg.max_allocs * (Cfg.max_eqd_frames + 2);
+  localparam int unsigned QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
+
+  grant_req_t                             bwmap_grant;
+  logic                                   bwmap_start_ref;
+  hbl_xgtc_alloc_t                        alloc_head;
+  logic                                   alloc_head_valid;
+  logic                                   alloc_pop;
+  // the queue's fill is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [QUEUE_COUNT_BITS-1:0] alloc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hbl_xgtc_bwmap #(
+      .Cfg        (Cfg),
+      .grant_req_t(grant_req_t)
+  ) u_bwmap (
+      .clk             (clk_line),
+      .rst_n           (line_rst_n),
+      .frame           (frame),
+      .unit            (unit),
+      .alloc_table     (alloc_table),
+      .profile_fec     (fec_on),
+      .random_range    (random_range),
+      .random_seed     (random_seed),
+      .random_seed_load(random_seed_load),
+      .grant_valid     (grant_req_valid),
+      .grant_ready     (grant_req_ready),
+      .grant           (bwmap_grant),
+      .grant_start_ref (bwmap_start_ref),
+      .alloc_head      (alloc_head),
+      .alloc_head_valid(alloc_head_valid),
+      .alloc_pop       (alloc_pop),
+      .alloc_count     (alloc_count),
+      .events          (bwmap_events)
+  );
+
+  always_comb begin
+    grant_req           = bwmap_grant;
+    grant_req.start_ref = bwmap_start_ref;
+  end
+
+  // upstream framer
+
+  hbl_xgtc_us_framer #(
+      .Cfg        (Cfg),
+      .grant_rsp_t(grant_rsp_t),
+      .sdu_req_t  (sdu_req_t),
+      .sdu_tuser_t(sdu_tuser_t)
+  ) u_us_framer (
+      .clk             (clk_line),
+      .rst_n           (line_rst_n),
+      .onu_id          (onu_id),
+      .onu_id_valid    (onu_id_valid),
+      .ind             (ind),
+      .dying_gasp      (dying_gasp),
+      .alloc_head      (alloc_head),
+      .alloc_head_valid(alloc_head_valid),
+      .alloc_pop       (alloc_pop),
+      .grant_rsp_valid (grant_rsp_valid),
+      .grant_rsp       (grant_rsp),
+      .m_tvalid        (m_us_tvalid),
+      .m_tready        (m_us_tready),
+      .m_tdata         (m_us_tdata),
+      .m_tkeep         (m_us_tkeep),
+      .m_tlast         (m_us_tlast),
+      .sdu_req_valid   (sdu_req_valid),
+      .sdu_req_ready   (sdu_req_ready),
+      .sdu_req         (sdu_req),
+      .s_sdu_tvalid    (s_sdu_tvalid),
+      .s_sdu_tready    (s_sdu_tready),
+      .s_sdu_tdata     (s_sdu_tdata),
+      .s_sdu_tkeep     (s_sdu_tkeep),
+      .s_sdu_tlast     (s_sdu_tlast),
+      .s_sdu_tuser     (s_sdu_tuser),
+      .ploam_wr_message(ploam_tx_message),
+      .ploam_wr_push   (ploam_tx_push),
+      .ploam_default   (ploam_default),
+      .ploam_count     (ploam_tx_count),
+      .events          (us_events),
+      .lost_tconts     (lost_tconts)
+  );
 
 `ifndef SYNTHESIS
   ap_xgem_quiet_in_reset :

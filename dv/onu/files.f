@@ -37,10 +37,17 @@ rtl/hbl_regs.sv
 rtl/hbl_onu_phy.sv
 rtl/hbl_xgtc_pkg.sv
 rtl/hbl_xgtc_regs_pkg.sv
+rtl/hbl_xgtc_us_framer_pkg.sv
 rtl/hbl_xgtc_ds_parse.sv
 rtl/hbl_xgtc_ploam_rx.sv
 rtl/hbl_xgem_rx_delineate.sv
 rtl/hbl_xgem_rx.sv
+rtl/hbl_xgtc_bwmap_fifo.sv
+rtl/hbl_xgtc_bwmap_grant.sv
+rtl/hbl_xgtc_bwmap.sv
+rtl/hbl_xgem_tx.sv
+rtl/hbl_xgtc_ploam_tx.sv
+rtl/hbl_xgtc_us_framer.sv
 rtl/hbl_xgtc_regs_apb.sv
 rtl/hbl_xgtc_regs_tables.sv
 rtl/hbl_xgtc_regs_counters.sv
