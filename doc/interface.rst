@@ -1719,16 +1719,11 @@ Subsystem hbl_onu
 PHY's delivered XGTC frame feeds the framing sublayer, which parses the
 header, keeps this ONU's PLOAM messages for software and delivers the XGEM
 frames of enabled ports on an AXI4-Stream master. Upstream, the framing
-sublayer will turn this ONU's allocations into the PHY's grant descriptors
-and build the XGTC burst of every issued grant. ``hbl_onu_phy`` keeps its own
-ports and can still be used alone.
-
-The bandwidth map unit, the upstream framer, XGEM transmit and the PLOAMu
-transmit FIFO are built and specified below but not yet connected, because
-the PHY's grant descriptor does not yet carry the start-reference bit that
-the bandwidth map's grants need. Until then ``hbl_xgtc`` passes no grant to the PHY, sends no payload,
-holds ``sdu_req_valid`` and ``s_sdu_tready`` at 0 and ignores
-``dying_gasp``. Their registers exist and hold what software writes.
+sublayer turns this ONU's allocations into the PHY's grant descriptors,
+fetches the data of every issued grant from the SDU source and builds the
+grant's XGTC burst on the PHY's payload stream. The PHY's grant, response and
+payload ports stay inside ``hbl_onu``. ``hbl_onu_phy`` keeps its own ports
+and can still be used alone.
 
 ``hbl_onu`` and ``hbl_xgtc`` take the PHY's ``Cfg`` parameter and three type
 parameters.
@@ -1855,7 +1850,7 @@ same name, except that ``paddr`` has 13 bits.
      - out
      - 1
      - line
-     - SDU source request valid (held at 0, not yet connected)
+     - SDU source request valid
    * - ``sdu_req_ready``
      - in
      - 1
@@ -1875,7 +1870,7 @@ same name, except that ``paddr`` has 13 bits.
      - out
      - 1
      - line
-     - SDU stream ready (held at 0, not yet connected)
+     - SDU stream ready
    * - ``s_sdu_tdata``
      - in
      - 2W
@@ -1979,9 +1974,22 @@ the line domain is in reset ``m_xgem_tvalid``, ``sdu_req_valid`` and
 long after both blocks have left reset, so the framing sublayer never sees
 part of a frame that began before the reset.
 
+Upstream, a line reset empties the allocation queue, the descriptor FIFO,
+the verdicts and bursts that the framer holds and the PLOAM transmit FIFO,
+and clears the staged and default PLOAM messages, the FEC flags and the
+random-delay settings. The PHY drops its queued and issued grants in the
+same reset, so no grant, verdict, outcome or payload beat crosses it, and no
+burst is sent until software has written the tables again and a new
+bandwidth map has been received. What the SDU source must do is given under
+Line reset and flush in the upstream framer's section.
+
 An APB reset returns both APB slaves and their clock crossings to reset.
 The line domain of both blocks keeps running with its configuration, and the
 interrupt status of both is kept. ``irq`` is 0 while ``presetn`` is low.
+Upstream, grants, bursts and SDU requests go on unchanged through an APB
+reset, and the PLOAM transmit FIFO, the default message and the counters are
+kept. A PLOAM send or any other write cut by the APB reset is applied at most
+once, by the rules of the APB access section.
 
 APB address map
 ~~~~~~~~~~~~~~~
@@ -2256,28 +2264,13 @@ words that did not arrive read as 0.
 Reading
 ^^^^^^^
 
-Software reads the head message one word at a time. A read given in
-``rd_word`` with ``rd_en`` in cycle c is answered by ``rd_valid`` and
-``rd_data`` in cycle c + 2. Every read is answered, and a read while the FIFO
-is empty, or of word 14 or 15, returns 0.
-
-.. list-table:: Head message words
-   :header-rows: 1
-
-   * - ``rd_word``
-     - ``rd_data``
-   * - 0 to 11
-     - message bytes 4k to 4k + 3 for word k, byte 4k in bits 31 to 24
-   * - 12
-     - errored mark in bit 31, SFC bits 50 to 32 in bits 18 to 0, 0 elsewhere
-   * - 13
-     - SFC bits 31 to 0
-
-``pop`` removes the head message. A pop when the FIFO is empty is ignored. It
-is ignored even when a message becomes visible in the same cycle, and that
-message stays. A pop and a message's last unit in the same cycle leave the
-count unchanged. A read in the same cycle as a pop reads the head before the
-pop.
+Software reads the head message one word at a time through
+``PLOAM_RX_DATA``\ k, whose layout the register map gives, and removes it
+with ``PLOAM_RX_POP``. A read while the FIFO is empty returns 0. A pop when
+the FIFO is empty is ignored. It is ignored even when a message becomes
+visible in the same cycle, and that message stays. A pop and a message's
+last unit in the same cycle leave the count unchanged. A read in the same
+cycle as a pop reads the head before the pop.
 
 .. list-table:: ``hbl_ploam_rx_event_t``, one pulse per message
    :header-rows: 1
@@ -2300,85 +2293,12 @@ Port-ID table, and delivers their payload on the XGEM stream master. Frames
 of other ports and idle frames are counted and dropped. The block is on the
 line clock, takes a payload beat every cycle and has no backpressure.
 
-Ports
-^^^^^
-
-The block takes ``Cfg`` and a type parameter ``tuser_t`` (default
-``hbl_xgtc_pkg::hbl_xgem_tuser_t``), which must be 106 bits wide.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Function
-   * - ``clk``
-     - in
-     - 1
-     - line clock
-   * - ``rst_n``
-     - in
-     - 1
-     - line reset, active low, asynchronous assertion
-   * - ``frame``
-     - in
-     - ``hbl_xgtc_frame_t``
-     - frame record from the parser; its SFC goes into TUSER
-   * - ``pay_side``
-     - in
-     - ``hbl_xgtc_pay_side_t``
-     - payload beat: valid, first, last, truncated, ``start_word``
-   * - ``pay_data``
-     - in
-     - W
-     - payload beat, first payload byte in bits W-1 to W-8 of the first beat
-   * - ``pay_keep``
-     - in
-     - W/32
-     - one bit for each 4-byte lane
-   * - ``pay_errored``
-     - in
-     - W/32
-     - lane from an uncorrectable codeword
-   * - ``port_table``
-     - in
-     - ``xgem_ports`` x 18
-     - Port-ID table: valid, Port-ID, OMCI
-   * - ``m_tvalid``
-     - out
-     - 1
-     - XGEM stream beat
-   * - ``m_tdata``
-     - out
-     - W
-     - payload bytes
-   * - ``m_tkeep``
-     - out
-     - W/8
-     - byte keep, partial on the last beat only
-   * - ``m_tlast``
-     - out
-     - 1
-     - last beat of an XGEM frame
-   * - ``m_tuser``
-     - out
-     - 106
-     - ``tuser_t``, see below
-   * - ``events``
-     - out
-     - ``hbl_xgem_rx_event_t``
-     - one-cycle events for the counters
-
-The first word of a beat is in bits W-1 to W-32, and its ``pay_keep`` and
-``pay_errored`` bits are the most significant ones. Every payload beat but the
-last keeps all its lanes, and the last keeps its first j lanes (0 <= j <=
-W/32). A payload of the full frame ends on the beat holding XGTC word 33,857.
-A payload cut by loss of sync ends early with ``last`` and ``truncated``. The
-frame record comes before the first beat of its payload.
-
-Word positions are 4-byte word numbers in the XGTC frame, HLend being word 0.
-The payload starts at ``start_word``, which the first beat carries.
+The block takes the payload beats of the frame parser as described under
+Payload. A payload of the full frame ends on the beat holding XGTC word
+33,857, and a payload cut by loss of sync ends early with ``truncated``. The
+frame's SFC, which goes into TUSER, is known before the first beat of its
+payload. Word positions are 4-byte word numbers in the XGTC frame, HLend
+being word 0, and the payload starts at ``start_word``.
 
 Delineation
 ^^^^^^^^^^^
@@ -2471,11 +2391,11 @@ XGEM stream
 
 A delivered XGEM frame is one packet holding its PLI payload bytes, padding
 dropped. Byte k of the payload is in beat k div (W/8), in bits W-1-8j down to
-W-8-8j with j = k mod (W/8), and its ``m_tkeep`` bit is W/8-1-j. Every beat
+W-8-8j with j = k mod (W/8), and its ``m_xgem_tkeep`` bit is W/8-1-j. Every beat
 but the last keeps all its bytes. The last beat keeps its first
 ((PLI - 1) mod (W/8)) + 1 bytes, and bytes not kept are zero. A delivered
-frame with PLI 0 is one beat with ``m_tkeep`` 0, ``m_tdata`` 0 and
-``m_tlast``, so its TUSER, LF included, reaches the sink.
+frame with PLI 0 is one beat with ``m_xgem_tkeep`` 0, ``m_xgem_tdata`` 0 and
+``m_xgem_tlast``, so its TUSER, LF included, reaches the sink.
 
 .. list-table::
    :header-rows: 1
@@ -2528,8 +2448,8 @@ When the payload ends with ``truncated`` while a delivered XGEM frame is
 open (its header judged, not all of its payload words received), the packet
 ends on the beats made from that last payload beat. The payload words
 received are delivered with all 4 bytes of each kept, and the last beat has
-``m_tlast`` and ``errored``. When no word is left to carry, the last beat has
-``m_tkeep`` 0. A header cut by truncation is not judged, and a frame that the
+``m_xgem_tlast`` and ``errored``. When no word is left to carry, the last beat has
+``m_xgem_tkeep`` 0. A header cut by truncation is not judged, and a frame that the
 last beat completes ends normally.
 
 Events
@@ -2576,7 +2496,7 @@ Errors
    * - payload byte from an uncorrectable codeword
      - frame delivered with ``errored``, ``frame_errored``
    * - payload truncated inside a delivered frame
-     - packet ends with ``m_tlast`` and ``errored``, ``frame_errored``
+     - packet ends with ``m_xgem_tlast`` and ``errored``, ``frame_errored``
    * - remainder under 8 bytes at the payload end
      - skipped, no event
    * - idle XGEM frame, or Port-ID not enabled
@@ -2591,80 +2511,8 @@ cycle. It decodes each structure's HEC, looks its Alloc-ID up in the Alloc-ID
 table and groups this ONU's allocations into bursts. Each burst becomes one
 grant descriptor for the PHY, and its allocation list enters the allocation
 queue that the upstream framer reads. Descriptors and lists leave in the
-same order, the order of the bursts in the bandwidth maps.
-
-.. list-table:: Ports of ``hbl_xgtc_bwmap`` (line clock)
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Description
-   * - ``frame``
-     - in
-     - ``hbl_xgtc_frame_t``
-     - frame record from the parser, before the frame's units
-   * - ``unit``
-     - in
-     - ``hbl_xgtc_unit_t``
-     - header units from the parser; only units of kind ``HBL_UNIT_ALLOC``
-       are used
-   * - ``alloc_table``
-     - in
-     - ``alloc_ids`` entries
-     - Alloc-ID table (``ALLOC_ENTRY``\ a)
-   * - ``profile_fec``
-     - in
-     - 4
-     - ``FEC_CTRL.fec_on``, one bit per burst profile
-   * - ``random_range``
-     - in
-     - 16
-     - ``RANDOM_DELAY.range``
-   * - ``random_seed``
-     - in
-     - 32
-     - ``RANDOM_SEED.seed``
-   * - ``random_seed_load``
-     - in
-     - 1
-     - one-cycle pulse after a write of ``RANDOM_SEED``
-   * - ``grant_valid``
-     - out
-     - 1
-     - a descriptor is offered to the PHY
-   * - ``grant_ready``
-     - in
-     - 1
-     - the PHY takes the descriptor
-   * - ``grant``
-     - out
-     - ``grant_req_t``
-     - grant descriptor
-   * - ``grant_start_ref``
-     - out
-     - 1
-     - start reference of the descriptor, always 1
-   * - ``alloc_head``
-     - out
-     - ``hbl_xgtc_alloc_t``
-     - oldest allocation in the queue
-   * - ``alloc_head_valid``
-     - out
-     - 1
-     - ``alloc_head`` holds an allocation
-   * - ``alloc_pop``
-     - in
-     - 1
-     - removes the head allocation; ignored while ``alloc_head_valid`` is 0
-   * - ``alloc_count``
-     - out
-     - ceil(log2(depth + 1))
-     - allocations in the queue
-   * - ``events``
-     - out
-     - ``hbl_bwmap_event_t``
-     - one-cycle event pulses
+same order, the order of the bursts in the bandwidth maps. The PHY takes a
+descriptor whenever its grant queue has room.
 
 Structures and the table
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2728,12 +2576,13 @@ allocation of the burst.
    * - ``profile``
      - burst profile, zero-extended
    * - ``fec_on``
-     - bit ``profile`` of ``profile_fec``
+     - bit ``profile`` of ``FEC_CTRL.fec_on``
    * - ``seed``
      - the frame's 51-bit SFC followed by bits 6 to 0 of StartTime as
        received in the map
-   * - ``grant_start_ref``
-     - 1
+   * - ``start_ref``
+     - 1, so that ``start`` places the first word of the XGTC burst and the
+       PSBu goes out before it
 
 The length counts the XGTC header word, the PLOAMu (12 words) when the first
 allocation asks for it, the GrantSize words of every allocation, which hold
@@ -2751,19 +2600,20 @@ by
 ::
 
     room  = F - 1 - StartTime   (0 when StartTime >= F - 1)
-    B     = min(random_range, room)
+    B     = min(R, room)
     d     = floor(r (B + 1) / 65,536)
 
-where F is the upstream frame length in words (9,720 in XG-PON and 38,880 in
-XGS-PON) and r is bits 15 to 0 of the delay generator's state after one step.
+where R is ``RANDOM_DELAY.range``, F is the upstream frame length in words
+(9,720 in XG-PON and 38,880 in XGS-PON) and r is bits 15 to 0 of the delay generator's state after one step.
 So 0 <= d <= B, and ``start`` stays within the upstream frame. The generator
 is a 32-bit register s, stepped as s = (s << 1 | (s[31] ^ s[21] ^ s[1] ^ s[0]))
 modulo 2^32 (x^32 + x^22 + x^2 + x + 1). It steps once for every random-delay
 burst that is not dropped, and for no other burst. A line reset sets it
-to 1. ``random_seed_load`` loads ``random_seed``. A draw in the cycle of the
-load uses the state before the load, and the loaded value replaces its step.
-``profile_fec`` is read in the cycle the burst closes and ``random_range``
-two cycles later, so a change takes effect for bursts closed after it.
+to 1. A write of ``RANDOM_SEED`` loads the written seed. A draw in the cycle
+of the load uses the state before the load, and the loaded value replaces
+its step. ``FEC_CTRL`` is read in the cycle the burst closes and
+``RANDOM_DELAY`` two cycles later, so a change takes effect for bursts
+closed after it.
 
 Allocation queue and descriptor FIFO
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2787,18 +2637,17 @@ allocations in a RAM. Its entries are ``hbl_xgtc_alloc_t`` records:
    * - ``last``
      - 1 on the burst's last allocation only
 
-The allocations of an open burst are written as they arrive but are seen on
-``alloc_head`` and in ``alloc_count`` only when the burst closes and is
-accepted, all at once. A list is therefore never split, and it is in the
-queue before its descriptor is offered. ``alloc_head`` is valid while
-``alloc_head_valid`` is 1 and changes only after a pop. One allocation can be
-popped in every cycle. A place in the queue is freed when its allocation is
-popped, and the allocations of an open burst take places while they wait.
+The allocations of an open burst are written as they arrive but are seen
+by the upstream framer only when the burst closes and is accepted, all at
+once. A list is therefore never split, and it is in the queue before its
+descriptor is offered to the PHY. The framer can take one allocation from
+the head in every cycle. A place in the queue is freed when the framer takes
+its allocation, and the allocations of an open burst take places while they
+wait.
 
 The descriptor FIFO holds ``max_grants`` descriptors. A descriptor takes its
-place when its burst closes and frees it when the PHY takes it, at an edge
-with ``grant_valid`` and ``grant_ready`` high. ``grant`` is stable while
-``grant_valid`` is high and ``grant_ready`` low.
+place when its burst closes and frees it when the PHY takes it. A descriptor
+offered to the PHY stays unchanged until it is taken.
 
 Drops
 ^^^^^
@@ -2855,8 +2704,8 @@ Line reset
 
 A line reset empties the allocation queue and the descriptor FIFO, closes
 the open burst without a descriptor, sets the delay generator to 1 and the
-tag count to 0. Descriptors not yet taken and allocations not yet popped are
-lost.
+tag count to 0. Descriptors not yet taken by the PHY and allocations not yet
+taken by the framer are lost.
 
 Upstream framer
 ~~~~~~~~~~~~~~~
@@ -2967,9 +2816,10 @@ burst.
        ``frag_start`` and ``frag`` (Port-ID, length, SDU end) on the first
        beat of a fragment
 
-The source answers the requests in order. Each answer is one occupancy beat,
-whose data and TKEEP are ignored, then zero or more fragments, and TLAST on
-its final beat. A fragment starts on a new beat and takes
+The source answers the requests in order, and offers a beat only for a
+request it has taken. ``s_sdu_tready`` can be high while no answer is due.
+Each answer is one occupancy beat, whose data and TKEEP are ignored, then
+zero or more fragments, and TLAST on its final beat. A fragment starts on a new beat and takes
 max(1, ceil(length / (2W/8))) beats. Its bytes are placed from the first byte
 of each beat, and TKEEP marks them. A byte outside TKEEP is sent as zero.
 
@@ -2985,7 +2835,9 @@ a fragment's length are dropped. No byte of a dropped fragment is sent.
 Let S be the source latency, the number of cycles from the edge at which a
 request is taken to the edge at which the first beat of its answer is
 offered, with every later beat of the answer offered without a gap. The
-framer adds 3 cycles from the ISSUED verdict on ``grant_rsp`` to the first
+source must meet S <= 40, and the figures below are stated for that limit.
+A source with a longer latency, or with gaps, needs a larger
+``ISSUE_LEAD`` by the rule at the end of this section. The framer adds 3 cycles from the ISSUED verdict on ``grant_rsp`` to the first
 request of the grant, with ``sdu_req_ready`` high, and at most 5 cycles from
 the edge at which a beat is taken to the edge at which the payload beat that
 completes with its words is offered. The testbench measured 3 and 4 cycles at
@@ -3021,11 +2873,16 @@ top-level test has checked these figures yet.
 Line reset and flush
 ^^^^^^^^^^^^^^^^^^^^
 
-A line reset clears the verdicts, the requests and the answers in flight.
-While the line domain is in reset, ``sdu_req_valid`` and ``s_sdu_tready``
-are 0. The source must drop every request it has taken and every answer beat
-it has not delivered when the line domain enters reset, and take the first
-request after it as a new start. The PLOAM transmit FIFO is emptied.
+A line reset clears the verdicts, the allocation lists, the requests and the
+answers in flight. A request offered and not yet taken is withdrawn, and the
+answer beats that the framer has taken and not yet built into a packet are
+lost. While the line domain is in reset, and for at least one cycle after
+its release, ``sdu_req_valid`` and ``s_sdu_tready`` are 0. The source must drop
+every request it has taken and every answer beat it has not delivered when
+the line domain enters reset, and take the first request after it as a new
+start. Its own reset may be the line reset of ``hbl_onu``. The PLOAM transmit
+FIFO is emptied. An APB reset does not touch the requests, the answers or
+the packets.
 
 A flush of the PHY does not reach the source. A grant flushed before its
 verdict gets the FLUSHED verdict, its list is dropped and no request is made
@@ -3053,21 +2910,33 @@ Events
    :header-rows: 1
 
    * - Event
+     - Counter
      - Raised when
    * - ``list_dropped``
+     - ``GRANTS_REJECTED``
      - the allocation list of a rejected or flushed grant has been dropped
    * - ``packet_built``
+     - ``PACKETS_BUILT``
      - the last beat of a packet is taken by the PHY
    * - ``burst_sent``, ``burst_underrun``, ``burst_abandoned``
+     - ``BURSTS_SENT``, ``BURSTS_UNDERRUN``, ``BURSTS_ABANDONED``
      - the PHY gives that outcome for a burst
    * - ``length_mismatch``
+     - ``LENGTH_MISMATCHES``
      - an outcome has ``length_mismatch`` set
    * - ``budget_cut``
+     - ``BUDGET_CUTS``
      - a fragment breaks its allocation's budget
    * - ``ploam_sent``
+     - ``PLOAM_SENT``
      - a message from the transmit FIFO is sent
    * - ``ploam_default_sent``
+     - ``PLOAM_DEFAULT_SENT``
      - the default message is sent
+
+A burst that ends UNDERRUN or ABANDONED also counts once in ``TCONT_LOST``\ a
+for every T-CONT a that has an allocation in it, however many. Its packet has
+been built by then, so the bytes that the source gave for it are lost.
 
 Errors and mode changes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3105,16 +2974,15 @@ Errors and mode changes
      - The burst's preamble starts before the upstream frame start, where
        the start reference places it.
    * - burst abandoned or underrun after its packet was fetched
-     - Counted for its T-CONT.
+     - Counted in BURSTS_UNDERRUN or BURSTS_ABANDONED, and in
+       ``TCONT_LOST``\ a for each of its T-CONTs.
    * - line reset
      - The line logic of both blocks restarts. The allocation queue and open
-       bursts are cleared, and an SDU request in flight is cancelled.
+       bursts are cleared, and the SDU requests and answers in flight are
+       cancelled as Line reset and flush states.
    * - ONU-ID unassigned
      - Only broadcast PLOAM messages and the table entries that software
        enabled are used.
-
-The cases of allocations, grants, bursts and SDU requests apply once the
-bandwidth map unit and the upstream framer are built.
 
 Framing sublayer registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3232,8 +3100,13 @@ framing sublayer's fields of the configuration.
      - RO
      - line
      - 0
-   * - 0x300 to 0x350
+   * - 0x300 to 0x374
      - counters
+     - RO
+     - line
+     - 0
+   * - 0x380 + 4a, a below ``alloc_ids``
+     - ``TCONT_LOST``\ a
      - RO
      - line
      - 0
@@ -3316,7 +3189,7 @@ register is ignored without error, and a write-only register reads 0.
      - the ONU-ID is assigned; while it is 0 only broadcast PLOAM messages
        are kept
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
-     - 11:0
+     - 16:0
      - events
      - see the framing sublayer's event table
    * - ``SNAPSHOT``
@@ -3427,9 +3300,8 @@ of ``PLOAM_TX_CTRL.send`` appends it whole to the transmit FIFO, and a write
 of ``PLOAM_TX_CTRL.default`` copies it whole into the default message, which
 is sent at a PLOAMu grant while the FIFO is empty. Both bits in one write do
 both. A send while the FIFO holds ``ploam_tx_depth`` messages is refused and
-raises PLOAM_TX_REFUSED. The transmit FIFO belongs to the upstream framer,
-which is not yet connected, so for now ``PLOAM_TX_STATUS`` reads 0 and a staged
-message goes nowhere.
+raises PLOAM_TX_REFUSED. The upstream framer sends the messages as the
+PLOAMu section describes, and ``PLOAM_TX_STATUS`` reads how many wait.
 
 Tables
 ~~~~~~
@@ -3524,9 +3396,38 @@ started and none that occurred after the write completed.
    * - 0x350
      - ``XGEM_LOSS_PLI``
      - delineation lost on a PLI past the end of the payload
+   * - 0x354
+     - ``GRANTS_REJECTED``
+     - allocation lists dropped because the PHY rejected or flushed their
+       grant
+   * - 0x358
+     - ``PACKETS_BUILT``
+     - upstream packets taken whole by the PHY
+   * - 0x35C
+     - ``BURSTS_SENT``
+     - SENT outcomes
+   * - 0x360
+     - ``BURSTS_UNDERRUN``
+     - UNDERRUN outcomes
+   * - 0x364
+     - ``BURSTS_ABANDONED``
+     - ABANDONED outcomes
+   * - 0x368
+     - ``LENGTH_MISMATCHES``
+     - outcomes with ``length_mismatch`` set
+   * - 0x36C
+     - ``BUDGET_CUTS``
+     - fragments cut because they broke their allocation's budget
+   * - 0x370
+     - ``PLOAM_SENT``
+     - PLOAMu messages sent from the transmit FIFO
+   * - 0x374
+     - ``PLOAM_DEFAULT_SENT``
+     - PLOAMu messages sent as the default message
 
-The bandwidth map counters (0x30C to 0x324) stay at 0 until the bandwidth
-map unit is built.
+``TCONT_LOST``\ a counts the bursts with an allocation of T-CONT a that ended
+UNDERRUN or ABANDONED. It is 32 bits, wraps, and is copied by the same
+snapshot as the counters above.
 
 Framing sublayer interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3581,6 +3482,21 @@ synchronizer.
    * - 11
      - PLOAM_TX_REFUSED
      - a PLOAM send is refused because the transmit FIFO is full
+   * - 12
+     - GRANT_REJECTED
+     - the PHY rejects or flushes a grant, and its allocation list is dropped
+   * - 13
+     - BURST_UNDERRUN
+     - a burst ends UNDERRUN
+   * - 14
+     - BURST_ABANDONED
+     - a burst ends ABANDONED
+   * - 15
+     - LENGTH_MISMATCH
+     - an outcome has ``length_mismatch`` set
+   * - 16
+     - BUDGET_CUT
+     - a fragment from the SDU source breaks its allocation's budget
 
 Framing sublayer software header
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
