@@ -2112,8 +2112,8 @@ uncorrectable codeword can decode to wrong lengths, and every field position
 of the frame depends on them. A frame that is not accepted is dropped whole.
 No frame record, unit or payload beat of it is given.
 
-An accepted frame gives one frame record (``frame.valid`` for one cycle) with
-the frame's SFC and the decoded ``bwmap_len`` and ``ploam_count``. It comes at
+An accepted frame gives one frame record with the frame's SFC and the
+decoded BWmap length and PLOAM count. It comes at
 least one cycle before the first unit or payload beat of the frame, and after
 the last unit or payload beat of the frame before.
 
@@ -2121,28 +2121,15 @@ Header units
 ^^^^^^^^^^^^
 
 The header after the HLend is N allocation structures of 8 bytes, then P PLOAM
-messages of 48 bytes. It is given as N + 6P units of 8 bytes, in order, in
-``unit``. Unit u holds words 2u + 1 and 2u + 2 of the frame, the first of them
-in bits 63 to 32 of ``data``.
-
-.. list-table:: ``hbl_xgtc_unit_t``
-   :header-rows: 1
-
-   * - Field
-     - Meaning
-   * - ``kind``
-     - ``HBL_UNIT_ALLOC`` for units 0 to N - 1, ``HBL_UNIT_PLOAM`` after them
-   * - ``first``
-     - set on every allocation structure and on the first unit of a PLOAM
-       message
-   * - ``last``
-     - set on every allocation structure, on the sixth unit of a PLOAM
-       message and on a unit that closes a truncated frame
-   * - ``errored``
-     - a byte of the unit came from an uncorrectable codeword, or the unit
-       closes a truncated frame
-   * - ``data``
-     - the unit's 8 bytes, byte 0 in bits 63 to 56
+messages of 48 bytes. The parser passes it on as N + 6P units of 8 bytes, in
+order, to the bandwidth map and the PLOAM receive FIFO. Unit u holds words
+2u + 1 and 2u + 2 of the frame. Units 0 to N - 1 are allocation structures
+and the rest are PLOAM messages, six units each. Every unit carries a first
+mark (set on every allocation structure and on the first unit of a PLOAM
+message), a last mark (set on every allocation structure, on the sixth unit
+of a PLOAM message and on a unit that closes a truncated frame) and an
+errored mark (set when a byte of the unit came from an uncorrectable
+codeword, or when the unit closes a truncated frame).
 
 At most one unit is given a cycle. At W = 64 the units of a frame can follow
 each other on every cycle, and at W = 32 on every second cycle. The header
@@ -2153,33 +2140,18 @@ Payload
 ^^^^^^^
 
 Every word of the frame after the header, from word 2(N + 6P) + 1 on, is
-payload. It is given in ``pay_data`` with ``pay_side`` beside it. The first
-payload word of a beat is placed in bits W-1 to W-32 and its ``pay_keep`` and
-``pay_errored`` bit is the most significant one. At W = 64 the payload starts
-in the second word of a beat, so each payload beat joins the second word of
-one input beat and the first word of the next, and the last payload word of
-the frame leaves alone one cycle after the frame's last beat.
-
-.. list-table:: ``hbl_xgtc_pay_side_t`` and the lane signals
-   :header-rows: 1
-
-   * - Signal
-     - Meaning
-   * - ``first``
-     - first payload beat of the frame
-   * - ``last``
-     - last payload beat of the frame
-   * - ``truncated``
-     - on the last beat of the payload of a truncated frame
-   * - ``start_word``
-     - on the first beat, the word position of the first payload word in the
-       XGTC frame, 0 on every other beat
-   * - ``pay_keep``
-     - one bit for each 4-byte lane; every beat but the last keeps all its
-       lanes, and the last keeps its first lanes
-   * - ``pay_errored``
-     - one bit for each lane, set when the lane's word came from an
-       uncorrectable codeword
+payload. The parser passes it on to XGEM receive in beats of W/32 words,
+realigned so that the first payload word starts a beat. At W = 64 the
+payload starts in the second word of an input beat, so each payload beat
+joins the second word of one input beat and the first word of the next, and
+the last payload word of the frame leaves alone one cycle after the frame's
+last beat. The first and last beats of the frame's payload are marked, and
+the first carries the word position of the first payload word in the XGTC
+frame (``start_word``). Each lane of a beat has a keep bit and an errored
+bit (``pay_errored``), set when the lane's word came from an uncorrectable
+codeword. Every beat but the last keeps all its lanes, and the last keeps its
+first lanes. The last beat of a truncated frame's payload is marked
+``truncated``.
 
 A payload beat and a unit are never given in the same cycle, and the payload
 of a frame starts only after its last unit.
@@ -2194,7 +2166,7 @@ truncated has a payload of at least 26,703 words.
 Events
 ^^^^^^
 
-.. list-table:: ``hbl_parse_event_t``, one pulse per frame
+.. list-table:: Frame parser events, one pulse per frame
    :header-rows: 1
 
    * - Event
@@ -2272,7 +2244,7 @@ visible in the same cycle, and that message stays. A pop and a message's
 last unit in the same cycle leave the count unchanged. A read in the same
 cycle as a pop reads the head before the pop.
 
-.. list-table:: ``hbl_ploam_rx_event_t``, one pulse per message
+.. list-table:: PLOAM receive events, one pulse per message
    :header-rows: 1
 
    * - Event
@@ -2444,13 +2416,13 @@ output queue, which the header of the next frame drains.
 Truncation
 ^^^^^^^^^^
 
-When the payload ends with ``truncated`` while a delivered XGEM frame is
-open (its header judged, not all of its payload words received), the packet
-ends on the beats made from that last payload beat. The payload words
-received are delivered with all 4 bytes of each kept, and the last beat has
-``m_xgem_tlast`` and ``errored``. When no word is left to carry, the last beat has
-``m_xgem_tkeep`` 0. A header cut by truncation is not judged, and a frame that the
-last beat completes ends normally.
+When the payload ends with ``truncated`` while a delivered XGEM frame is open
+(its header judged, not all of its payload words received), the packet ends on
+the beats made from that last payload beat. The payload words received are
+delivered with all 4 bytes of each kept, and the last beat has
+``m_xgem_tlast`` and ``errored``. When no word is left to carry, the last beat
+has ``m_xgem_tkeep`` 0. A header cut by truncation is not judged, and a frame
+that the last beat completes ends normally.
 
 Events
 ^^^^^^
@@ -2604,16 +2576,16 @@ by
     d     = floor(r (B + 1) / 65,536)
 
 where R is ``RANDOM_DELAY.range``, F is the upstream frame length in words
-(9,720 in XG-PON and 38,880 in XGS-PON) and r is bits 15 to 0 of the delay generator's state after one step.
-So 0 <= d <= B, and ``start`` stays within the upstream frame. The generator
-is a 32-bit register s, stepped as s = (s << 1 | (s[31] ^ s[21] ^ s[1] ^ s[0]))
-modulo 2^32 (x^32 + x^22 + x^2 + x + 1). It steps once for every random-delay
-burst that is not dropped, and for no other burst. A line reset sets it
-to 1. A write of ``RANDOM_SEED`` loads the written seed. A draw in the cycle
-of the load uses the state before the load, and the loaded value replaces
-its step. ``FEC_CTRL`` is read in the cycle the burst closes and
-``RANDOM_DELAY`` two cycles later, so a change takes effect for bursts
-closed after it.
+(9,720 in XG-PON and 38,880 in XGS-PON) and r is bits 15 to 0 of the delay
+generator's state after one step. So 0 <= d <= B, and ``start`` stays within
+the upstream frame. The generator is a 32-bit register s, stepped as
+s = (s << 1 | (s[31] ^ s[21] ^ s[1] ^ s[0])) modulo 2^32
+(x^32 + x^22 + x^2 + x + 1). It steps once for every random-delay burst that is not dropped, and for no other
+burst. A line reset sets it to 1. A write of ``RANDOM_SEED`` loads the written
+seed. A draw in the cycle of the load uses the state before the load, and the
+loaded value replaces its step. ``FEC_CTRL`` is read in the cycle the burst
+closes and ``RANDOM_DELAY`` two cycles later, so a change takes effect for
+bursts closed after it.
 
 Allocation queue and descriptor FIFO
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2816,12 +2788,12 @@ burst.
        ``frag_start`` and ``frag`` (Port-ID, length, SDU end) on the first
        beat of a fragment
 
-The source answers the requests in order, and offers a beat only for a
-request it has taken. ``s_sdu_tready`` can be high while no answer is due.
-Each answer is one occupancy beat, whose data and TKEEP are ignored, then
-zero or more fragments, and TLAST on its final beat. A fragment starts on a new beat and takes
-max(1, ceil(length / (2W/8))) beats. Its bytes are placed from the first byte
-of each beat, and TKEEP marks them. A byte outside TKEEP is sent as zero.
+The source answers the requests in order, and offers a beat only for a request
+it has taken. ``s_sdu_tready`` can be high while no answer is due. Each answer
+is one occupancy beat, whose data and TKEEP are ignored, then zero or more
+fragments, and TLAST on its final beat. A fragment starts on a new beat and
+takes max(1, ceil(length / (2W/8))) beats. Its bytes are placed from the first
+byte of each beat, and TKEEP marks them. A byte outside TKEEP is sent as zero.
 
 The fragments of an answer must fit the budget: the sum, over its fragments,
 of 8 plus the length rounded up to a multiple of 4 is at most the budget. A
@@ -2833,20 +2805,23 @@ before its length is complete is completed with zero bytes, and beats beyond
 a fragment's length are dropped. No byte of a dropped fragment is sent.
 
 Let S be the source latency, the number of cycles from the edge at which a
-request is taken to the edge at which the first beat of its answer is
-offered, with every later beat of the answer offered without a gap. The
-source must meet S <= 40, and the figures below are stated for that limit.
-A source with a longer latency, or with gaps, needs a larger
-``ISSUE_LEAD`` by the rule at the end of this section. The framer adds 3 cycles from the ISSUED verdict on ``grant_rsp`` to the first
-request of the grant, with ``sdu_req_ready`` high, and at most 5 cycles from
-the edge at which a beat is taken to the edge at which the payload beat that
-completes with its words is offered. The testbench measured 3 and 4 cycles at
-W = 32, and 3 and 5 at W = 64, as the shortest over its packets. Each
-allocation also spends one cycle on its occupancy beat and one on closing,
-and the request of an allocation waits until the allocation 8 places ahead
-of it has been built. The framer's words therefore reach the PHY at most
-D = 8 + 2A + S x ceil(A / 8) cycles after the verdict, where A is the number
-of allocations in the burst.
+request is taken to the edge at which the first beat of its answer is offered,
+with every later beat of the answer offered without a gap. The source must
+meet S <= 40, and the figures below are stated for that limit. A source with a
+longer latency, or with gaps, needs a larger ``ISSUE_LEAD`` by the rule at the
+end of this section. The framer adds 3 cycles from the PHY's ISSUED verdict
+to the first request of the grant, with ``sdu_req_ready`` high,
+and at most 5 cycles from the edge at which a beat is taken to the edge at
+which the payload beat that completes with its words is offered. The testbench
+measured 3 and 4 cycles at W = 32, and 3 and 5 at W = 64, as the shortest over
+its packets. Each allocation also spends one cycle on its occupancy beat and
+one on closing, and the request of an allocation waits until the allocation 8
+places ahead of it has been built. The framer's words therefore reach the PHY
+at most D = 8 + 2A + S x ceil(A / 8) cycles after the verdict, where A is the
+number of allocations in the burst. The first payload beat of the packet
+is therefore offered within D cycles of the verdict as well. Without a
+PLOAMu it waits for the first allocation's occupancy, because the header
+word alone does not fill a beat.
 
 After that, the framer takes one source beat and offers one payload beat of
 2W/32 words in each cycle that its input and output allow. A fragment's
@@ -3308,14 +3283,14 @@ Tables
 
 The Alloc-ID table has ``alloc_ids`` entries and the Port-ID table
 ``xgem_ports`` entries. Each register holds a whole entry, so one write
-replaces an entry at once. An allocation structure or XGEM header that
-reaches the lookup after the write has completed sees the new entry. One
-that reached it earlier sees the old entry. Either way it sees one whole
-entry and never a mix. An Alloc-ID matches the valid entry that holds it.
-The index of the matching entry is the T-CONT index used upstream. When two
-valid entries hold the same Alloc-ID, the entry with the lowest index is
-used. An XGEM frame whose Port-ID several valid entries hold is delivered
-once, with OMCI set when any of them has it. Both tables are empty after a line reset.
+replaces an entry at once. An allocation structure or XGEM header that reaches
+the lookup after the write has completed sees the new entry. One that reached
+it earlier sees the old entry. Either way it sees one whole entry and never a
+mix. An Alloc-ID matches the valid entry that holds it. The index of the
+matching entry is the T-CONT index used upstream. When two valid entries hold
+the same Alloc-ID, the entry with the lowest index is used. An XGEM frame
+whose Port-ID several valid entries hold is delivered once, with OMCI set when
+any of them has it. Both tables are empty after a line reset.
 
 Counters
 ~~~~~~~~
