@@ -121,11 +121,12 @@ module tb_onu
       .irq          (irq)
   );
 
-  // the SDU source is tied idle, so the subsystem must never ask it
+  // the SDU source is tied idle and no Alloc-ID is enabled, so the subsystem
+  // must never ask it; its ready may be high with no answer due
   always_ff @(posedge clk_line) begin
     if (rst_line_n) begin
-      assert (!sdu_req_valid && !s_sdu_tready)
-      else $error("SDU source port active with the upstream half not built");
+      assert (!sdu_req_valid)
+      else $error("SDU request with no Alloc-ID enabled");
     end
   end
 
