@@ -2012,7 +2012,11 @@ bandwidth map and the number of PLOAM messages. The header is cut into
 allocation structures and PLOAM messages, and the payload after it is
 delineated into XGEM frames. PLOAM messages addressed to this ONU or to
 every ONU are kept in a receive FIFO that software reads. XGEM frames of
-ports enabled in the Port-ID table leave on the XGEM stream. Activation,
+ports enabled in the Port-ID table leave on the XGEM stream. Upstream, the
+bandwidth map's allocations for the Alloc-IDs in the Alloc-ID table are
+grouped into bursts, each burst becomes one grant descriptor for the PHY,
+and the upstream framer builds the packet of every grant that the PHY
+issues from the SDU source's data and the PLOAM transmit FIFO. Activation,
 ranging and the processing of PLOAM messages are left to software.
 Decryption is not done here, so the key index is passed on in TUSER.
 
@@ -2943,14 +2947,15 @@ Errors and mode changes
      - The new message is dropped, PLOAM_DROPPED counts it and
        PLOAM_RX_OVERFLOW is raised.
    * - grant rejected or flushed by the PHY
-     - The allocation list is dropped in order and counted, and no SDU byte
-       is taken for it.
+     - The allocation list is dropped in order, GRANTS_REJECTED counts it
+       and GRANT_REJECTED is raised. No SDU byte is taken for it.
    * - StartTime within the PSBu length of the frame start
      - The burst's preamble starts before the upstream frame start, where
        the start reference places it.
    * - burst abandoned or underrun after its packet was fetched
      - Counted in BURSTS_UNDERRUN or BURSTS_ABANDONED, and in
-       ``TCONT_LOST``\ a for each of its T-CONTs.
+       ``TCONT_LOST``\ a for each of its T-CONTs. BURST_UNDERRUN or
+       BURST_ABANDONED is raised.
    * - line reset
      - The line logic of both blocks restarts. The allocation queue and open
        bursts are cleared, and the SDU requests and answers in flight are
