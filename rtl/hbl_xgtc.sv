@@ -310,6 +310,16 @@ module hbl_xgtc #(
   ap_xgem_quiet_in_reset :
   assert property (@(posedge clk_line) !line_rst_n |-> !m_xgem_tvalid)
   else $error("XGEM stream valid while the line domain is in reset");
+
+  ap_upstream_quiet_in_reset :
+  assert property (@(posedge clk_line)
+      !line_rst_n |-> !grant_req_valid && !m_us_tvalid && !sdu_req_valid && !s_sdu_tready)
+  else $error("upstream port active while the line domain is in reset");
+
+  ap_grant_start_ref :
+  assert property (@(posedge clk_line) disable iff (!line_rst_n)
+      grant_req_valid |-> grant_req.start_ref)
+  else $error("grant offered without the start reference");
 `endif
 
 endmodule
