@@ -5,6 +5,7 @@
 #include <string>
 
 #include "hbl_model.h"
+#include "us_model.h"
 
 using namespace hbl_model;
 
@@ -293,6 +294,64 @@ void check_serdes_reset(int width, unsigned slips, std::mt19937_64& rng) {
   }
 }
 
+// upstream: the model's u0 and LATE verdict against the rule worked out
+// here for random frame timing, profiles and both start references
+
+void check_us_start_ref(std::mt19937_64& rng) {
+  std::string report;
+  const bool passed = us_model_selftest(report);
+  if (!passed) std::fprintf(stderr, "%s", report.c_str());
+  check(passed, "upstream model self-test");
+  for (unsigned n = 0; n < 4000; ++n) {
+    UsBuild build;
+    build.xgspon = n % 2 == 0;
+    build.width = n % 4 < 2 ? 64 : 32;
+    const int64_t ratio = build.xgspon ? 1 : 4;
+    UsScheduler scheduler{UsTiming(build, unsigned(rng() % 4))};
+    UsFrameTable table(build.table_frames());
+    UsFrameTiming frame;
+    frame.sfc = rng() & kFieldMask;
+    frame.arrival = int64_t(kFrameBits * 8 + rng() % (kFrameBits * 1000));
+    frame.response = uint32_t(rng() % (1u << 20));
+    frame.eq_delay = uint32_t(rng() % (4 * kFrameBits));
+    table.add(frame);
+
+    UsConfig config;
+    config.lead = unsigned(rng() % 4096);
+    config.lag = unsigned(rng() % 4096);
+    config.issue_lead = 4096 + uint32_t(rng() % 20000);
+    config.profile_count = 4;
+    const unsigned picks[] = {0, 1, 2, 127, 254, 255};
+    for (UsProfile& profile : config.profiles) profile.repeats = n % 3 ? picks[rng() % 6] : unsigned(rng() % 256);
+
+    UsGrant grant;
+    grant.sfc_low = unsigned(frame.sfc & 0xFF);
+    grant.start = n % 5 == 0 ? unsigned(rng() % 4) : unsigned(rng() % build.frame_words());
+    if (n % 7 == 0) grant.start = build.frame_words() - 1;
+    grant.length = 1 + unsigned(rng() % 500);
+    grant.profile = unsigned(rng() % 4);
+    grant.start_ref = rng() % 2;
+
+    const int64_t line_bit = frame.arrival + frame.response + frame.eq_delay;
+    const int64_t frame_start = (line_bit + ratio - 1) / ratio;
+    const int64_t header = grant.start_ref ? 64 * (int64_t(config.profiles[grant.profile].repeats) + 1) : 0;
+    const int64_t u0 = frame_start + 32 * int64_t(grant.start) - header;
+    const int64_t issue = u0 - int64_t(config.lead) - int64_t(config.issue_lead);
+    // a check edge around the LATE boundary
+    const int64_t per_edge = int64_t(build.width) / ratio;
+    const int64_t boundary = issue / per_edge;
+    const int64_t check_edge = std::max<int64_t>(0, boundary + int64_t(rng() % 5) - 2);
+    const bool late = issue < check_edge * per_edge;
+
+    const UsVerdict verdict = scheduler.check_at(grant, uint64_t(check_edge), table, config);
+    const std::string tag = "upstream case " + std::to_string(n) + " (" + grant.text() + "): ";
+    check(verdict.plan.u0 == u0, tag + "u0 " + std::to_string(verdict.plan.u0) + ", expected " + std::to_string(u0));
+    check(verdict.issue_bit == issue, tag + "I");
+    check(verdict.status == (late ? UsStatus::kLate : UsStatus::kIssued),
+          tag + "verdict " + us_status_name(verdict.status));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -317,6 +376,7 @@ int main(int argc, char** argv) {
                            unsigned(rng() % (3 * unsigned(width)))})
       check_serdes_reset(width, slips, rng);
   }
+  check_us_start_ref(rng);
   std::printf("model_selftest: %d failures\n", failures);
   return failures ? 1 : 0;
 }

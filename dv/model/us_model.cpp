@@ -141,8 +141,9 @@ UsGrant UsGrant::unpack(const std::array<uint32_t, 4>& words) {
 
 std::string UsGrant::text() const {
   char text[160];
-  std::snprintf(text, sizeof text, "tag %u sfc_low 0x%02x start %u length %u profile %u fec %d seed 0x%llx", tag,
-                sfc_low, start, length, profile, int(fec_on), static_cast<unsigned long long>(seed));
+  std::snprintf(text, sizeof text, "tag %u sfc_low 0x%02x start %u%s length %u profile %u fec %d seed 0x%llx", tag,
+                sfc_low, start, start_ref ? " after the delimiter" : "", length, profile, int(fec_on),
+                static_cast<unsigned long long>(seed));
   return text;
 }
 
@@ -249,6 +250,11 @@ uint64_t us_burst_bits(const UsGrant& grant, const UsProfile& profile) {
   return header + kUsWordBits * words;
 }
 
+int64_t us_burst_u0(const UsGrant& grant, const UsProfile& profile, int64_t start_bit) {
+  if (!grant.start_ref) return start_bit;
+  return start_bit - int64_t(kPatternBits) * (int64_t(profile.repeats) + 1);
+}
+
 UsBurstPlan us_plan_burst(const UsGrant& grant, const UsProfile& profile, int64_t u0, unsigned lead, unsigned lag) {
   UsBurstPlan plan;
   plan.grant = grant;
@@ -333,9 +339,11 @@ UsVerdict UsScheduler::check_at(const UsGrant& grant, uint64_t check_edge, const
     return verdict;
   }
 
-  const int64_t u0 =
+  const UsProfile& profile = config.profiles[grant.profile];
+  const int64_t start_bit =
       timing_.frame_start(frame->arrival, frame->response, frame->eq_delay) + int64_t(kUsWordBits) * grant.start;
-  verdict.plan = us_plan_burst(grant, config.profiles[grant.profile], u0, config.lead, config.lag);
+  const int64_t u0 = us_burst_u0(grant, profile, start_bit);
+  verdict.plan = us_plan_burst(grant, profile, u0, config.lead, config.lag);
   verdict.issue_bit = u0 - int64_t(config.lead) - int64_t(config.issue_lead);
   verdict.deadline_bit = u0 - int64_t(config.lead) - int64_t(kIssueDeadline);
   if (verdict.issue_bit < timing_.tau(int64_t(check_edge))) {
@@ -652,6 +660,115 @@ bool us_model_selftest(std::string& report) {
   t.expect(scheduler.check(grant, 0, -1, table, config).status == UsStatus::kLate, "LATE when held by outcomes due");
   scheduler.note_outcome();
   t.expect(scheduler.can_issue(verdict, verdict.check_edge + 100000), "issue after one outcome");
+
+  // start_ref: the start word follows the delimiter, so u0 moves back by
+  // the header of the profile in force at the check
+  {
+    UsGrant reference;
+    reference.start_ref = true;
+    const auto packed = reference.pack();
+    t.expect(packed[3] == (1u << 14) && !packed[0] && !packed[1] && !packed[2], "start_ref not in bit 110");
+    t.expect(UsGrant::unpack(packed).start_ref && !UsGrant::unpack(grant.pack()).start_ref, "start_ref unpack");
+    t.expect(reference.text() != UsGrant().text(), "start_ref missing from the grant text");
+
+    scheduler.reset();
+    config.lead = 64;
+    config.lag = 64;
+    config.issue_lead = 4096;
+    UsGrant after = grant;
+    after.start = 100;
+    after.length = 20;
+    after.start_ref = true;
+    const int64_t start_bit = 64 * 100000 + 32 * 100;
+    for (unsigned repeats : {0u, 1u, 2u, 127u, 254u, 255u}) {
+      config.profiles[0].repeats = repeats;
+      verdict = scheduler.check_at(after, 8, table, config);
+      const int64_t header = 64 * (int64_t(repeats) + 1);
+      t.expect(verdict.status == UsStatus::kIssued && verdict.plan.u0 == start_bit - header &&
+                   verdict.plan.u1 == start_bit + 32 * 20 - 1 && verdict.issue_bit == start_bit - header - 4160,
+               "start_ref u0 with " + std::to_string(repeats) + " repeats");
+      after.start_ref = false;
+      verdict = scheduler.check_at(after, 8, table, config);
+      t.expect(verdict.plan.u0 == start_bit, "start_ref 0 u0 with " + std::to_string(repeats) + " repeats");
+      after.start_ref = true;
+    }
+
+    // u0 before the upstream frame start, and BAD_FRAME on start and length
+    // as before
+    config.profiles[0].repeats = 255;
+    after.start = 0;
+    verdict = scheduler.check_at(after, 8, table, config);
+    t.expect(verdict.status == UsStatus::kIssued && verdict.plan.u0 == 64 * 100000 - 64 * 256,
+             "start_ref u0 before the frame start");
+    after.start = 38879;
+    t.expect(scheduler.check_at(after, 8, table, config).status == UsStatus::kIssued, "start_ref at the last word");
+    after.start = 38880;
+    t.expect(scheduler.check_at(after, 8, table, config).status == UsStatus::kBadFrame, "start_ref start limit");
+    after.start = 0;
+    after.length = 38880;
+    t.expect(scheduler.check_at(after, 8, table, config).status == UsStatus::kIssued, "start_ref length limit");
+    after.length = 38881;
+    t.expect(scheduler.check_at(after, 8, table, config).status == UsStatus::kBadFrame, "start_ref length above");
+    after.length = 20;
+
+    // LATE on the moved u0: I at tau(c) with start_ref 0 issues, and one
+    // repeat more is LATE
+    config.profiles[0].repeats = 0;
+    after.start = 100;
+    after.start_ref = false;
+    const int64_t check_edge = (start_bit - 64 - 4096) / 64;
+    t.expect(scheduler.check_at(after, uint64_t(check_edge), table, config).status == UsStatus::kIssued,
+             "start_ref 0 at the LATE boundary");
+    after.start = 102;
+    after.start_ref = true;
+    t.expect(scheduler.check_at(after, uint64_t(check_edge), table, config).status == UsStatus::kIssued,
+             "start_ref 1 at the LATE boundary");
+    config.profiles[0].repeats = 1;
+    t.expect(scheduler.check_at(after, uint64_t(check_edge), table, config).status == UsStatus::kLate,
+             "start_ref 1 LATE by one repeat");
+
+    // OVERLAP on the moved u0, after a burst of 8 header words and one
+    // payload word at word 100
+    config.profiles[0].repeats = 3;
+    config.lead = 0;
+    config.lag = 0;
+    after.start = 100;
+    after.length = 1;
+    after.start_ref = false;
+    verdict = scheduler.check(after, 0, -1, table, config);
+    scheduler.commit(verdict);
+    UsGrant behind = after;
+    behind.start = 116;
+    t.expect(scheduler.check(behind, 0, -1, table, config).status == UsStatus::kIssued, "start_ref 0 clear");
+    behind.start_ref = true;
+    t.expect(scheduler.check(behind, 0, -1, table, config).status == UsStatus::kOverlap,
+             "start_ref moves u0 into the previous window");
+    behind.start = 123;
+    t.expect(scheduler.check(behind, 0, -1, table, config).status == UsStatus::kOverlap,
+             "start_ref spacing one word below 8W");
+    behind.start = 124;
+    t.expect(scheduler.check(behind, 0, -1, table, config).status == UsStatus::kIssued,
+             "start_ref spacing of exactly 8W");
+
+    // XG-PON: the frame start is rounded up before the header is taken off
+    UsBuild xg;
+    xg.xgspon = false;
+    xg.width = 32;
+    UsScheduler strobed(UsTiming(xg, 0));
+    UsFrameTable xg_table(xg.table_frames());
+    UsFrameTiming xg_frame = frame;
+    xg_frame.arrival = 400001;
+    xg_frame.response = 2;
+    xg_frame.eq_delay = 0;
+    xg_table.add(xg_frame);
+    config.profiles[0].repeats = 2;
+    behind.start = 5;
+    verdict = strobed.check_at(behind, 8, xg_table, config);
+    t.expect(verdict.status == UsStatus::kIssued && verdict.plan.u0 == 100001 + 160 - 192, "XG-PON start_ref u0");
+    config.lead = 64;
+    config.lag = 64;
+    config.profiles[0] = profile;
+  }
 
   // register history
   UsRegisterHistory history(7);

@@ -197,6 +197,9 @@ struct UsBurstPlan {
 };
 
 uint64_t us_burst_bits(const UsGrant& grant, const UsProfile& profile);
+// u0 of a grant whose start word begins at start_bit; with start_ref the
+// start word follows the delimiter, so u0 moves back by the header
+int64_t us_burst_u0(const UsGrant& grant, const UsProfile& profile, int64_t start_bit);
 UsBurstPlan us_plan_burst(const UsGrant& grant, const UsProfile& profile, int64_t u0, unsigned lead, unsigned lag);
 
 // the bit string sent from u0 to u1, payload already cut to what is sent
