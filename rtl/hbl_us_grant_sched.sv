@@ -340,6 +340,9 @@ module hbl_us_grant_sched #(
   shape_t                     shape;
   logic   [CODEWORD_BITS-1:0] codewords;
   time_t                      body;
+  time_t                      tail_end;
+  time_t                      s1_reference;
+  time_t                      s2_reference;
 
   always_comb begin
     shape.entry = ram_rd_data;
@@ -356,7 +359,27 @@ module hbl_us_grant_sched #(
     end else begin
       body = time_t'(s1_q.entry.grant.length);
     end
+
+    // the preamble and delimiter end at the start word with start_ref set
+    tail_end = s1_q.entry.grant.start_ref ? '1 : time_t'(63);
   end
+
+  // first preamble bit from the start word
+
+  // The candidate's offset is formed again at every edge from the bank and
+  // repeat counts that the check edge after it will see, so that the check
+  // adds no subtract and a commit while the grant waits in the stage is
+  // still taken. Both stages are formed because the move is decided late.
+  function automatic time_t preamble_bits(logic start_ref, logic [REPEAT_BITS-1:0] repeats);
+    return start_ref ? (time_t'(repeats) + time_t'(1)) << 6 : '0;
+  endfunction
+
+  assign s1_reference = s1_q.offset - preamble_bits(
+      s1_q.entry.grant.start_ref, profiles[bank_q][s1_q.entry.grant.profile].repeats
+  );
+  assign s2_reference = (time_t'(s2_q.entry.grant.start) << 5) - preamble_bits(
+      s2_q.entry.grant.start_ref, profiles[bank_q][s2_q.entry.grant.profile].repeats
+  );
 
   always_ff @(posedge clk) begin
     if (s0_move) begin
@@ -369,10 +392,11 @@ module hbl_us_grant_sched #(
       s2_q.entry      <= s1_q.entry;
       s2_q.match      <= follow(s1_q.match, s1_q.entry.grant.sfc_low);
       s2_q.bad_static <= s1_q.bad_static;
-      s2_q.offset     <= s1_q.offset;
-      s2_q.tail       <= s1_q.offset + (body << 5) + time_t'(63);
+      s2_q.offset     <= s1_reference;
+      s2_q.tail       <= s1_q.offset + (body << 5) + tail_end;
     end else begin
-      s2_q.match <= follow(s2_q.match, s2_q.entry.grant.sfc_low);
+      s2_q.match  <= follow(s2_q.match, s2_q.entry.grant.sfc_low);
+      s2_q.offset <= s2_reference;
     end
   end
 
@@ -394,7 +418,8 @@ module hbl_us_grant_sched #(
   end
 
   assign repeats = repeats_q[bank_late_q][s2_q.entry.grant.profile];
-  assign extra   = (time_t'(repeats) << 6) + time_t'(lag_late_q);
+  assign extra   = s2_q.entry.grant.start_ref ? time_t'(lag_late_q) :
+      (time_t'(repeats) << 6) + time_t'(lag_late_q);
 
   // checks
 
@@ -755,6 +780,13 @@ module hbl_us_grant_sched #(
   ap_flush_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !flushing_q || !grant_req_ready)
   else $error("grant accepted during a flush");
+
+  ap_candidate_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s2_valid_q || s2_q.offset == (time_t'(s2_q.entry.grant.start) << 5) - preamble_bits(
+      s2_q.entry.grant.start_ref, repeats
+  ))
+  else $error("candidate not moved by the preamble of the bank in force");
 
 `ifndef FORMAL
   // the same handshakes as sequences
