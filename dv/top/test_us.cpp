@@ -96,8 +96,14 @@ uint32_t random_eq_delay(Harness& h, const UsBuild& build, uint64_t above_limit)
   return uint32_t(h.random_below(uint64_t(build.max_eqd_frames) * kFrameBits + above_limit + 1));
 }
 
+// With +start_ref=1 half the grants mark the first bit after the delimiter.
+// Most of those move their start word past the header, so the burst stays
+// where the spacing put it, and the rest keep it, so their u0 moves back.
+// The draws come after the others, so the stimulus without the plusarg is
+// unchanged.
 void random_frame_grants(UsEnv& env, const FrameArrival& frame, unsigned count) {
   Harness& h = env.h;
+  const bool draw_start_ref = h.plusarg("start_ref", 0) != 0;
   const UsBuild& build = env.build();
   const UsConfig& config = env.config();
   unsigned start = unsigned(h.random_below(300));
@@ -114,6 +120,11 @@ void random_frame_grants(UsEnv& env, const FrameArrival& frame, unsigned count) 
       grant.start = build.frame_words() + unsigned(h.random_below(1000));
     } else if (roll < 6 && config.profile_count < 8) {
       grant.profile = config.profile_count + unsigned(h.random_below(8 - config.profile_count));
+    }
+    if (draw_start_ref) {
+      const unsigned reference = unsigned(h.random_below(8));
+      grant.start_ref = reference >= 4;
+      if (reference >= 4 && reference < 7) grant.start += 2 * (config.profiles[grant.profile % 8].repeats + 1);
     }
     env.submit(grant);
     if (h.random_below(100) < 4) {

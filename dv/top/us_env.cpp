@@ -632,6 +632,10 @@ int64_t UsEnv::burst_start(const FrameArrival& frame, unsigned start) const {
   return frame_start(frame) + int64_t(kUsWordBits) * start;
 }
 
+int64_t UsEnv::burst_u0(const FrameArrival& frame, const UsGrant& grant) const {
+  return us_burst_u0(grant, config_.profiles[grant.profile & 7], burst_start(frame, grant.start));
+}
+
 UsFrameTable UsEnv::table_at(uint64_t edge, bool settled, uint64_t epoch) const {
   UsFrameTable table(build_.table_frames());
   const uint64_t settle = settled ? kTableSettle : 0;
@@ -912,6 +916,7 @@ void UsEnv::handle_response(const LineOutputs& out) {
     scheduler_.commit(expected);
     if (expected.status == UsStatus::kIssued) {
       ++stats_.issued;
+      stats_.start_ref_issued += head.grant.start_ref;
       if (expected.plan.window_first() <= last_window_last_ || expected.plan.u0 < last_u0_) {
         fail("model issued overlapping or reordered bursts");
       }
@@ -924,6 +929,12 @@ void UsEnv::handle_response(const LineOutputs& out) {
                               (expected.plan.bits + 7) / 8);
       burst.window_end_edge = uint64_t(scheduler_.window_end(expected.plan));
       burst.bank = head.bank;
+      if (head.grant.start_ref) {
+        const UsFrameTable table = table_at(expected.check_edge, false, epoch_);
+        if (const UsFrameTiming* frame = table.find(head.grant.sfc_low)) {
+          burst.frame_start = scheduler_.timing().frame_start(frame->arrival, frame->response, frame->eq_delay);
+        }
+      }
       if (head.flush_ok && flush_.active) mark_at_loss(burst);
       bursts_.push_back(std::move(burst));
     } else {
@@ -1046,6 +1057,10 @@ void UsEnv::finalize_window(Burst& burst) {
   }
   if (!burst.data_faults && !burst.en_faults && !cut) {
     ++stats_.bursts_exact;
+    if (plan.grant.start_ref) {
+      ++stats_.start_ref_exact;
+      stats_.start_ref_before_frame += plan.u0 < burst.frame_start;
+    }
     cover_burst(build_, scheduler_.timing(), plan);
   }
   if (dump_ && !cut) dump_burst(burst);
@@ -1173,6 +1188,7 @@ void UsEnv::on_outputs(const LineOutputs& out) {
     pending.flush_ok = flush_.active && edge < flush_.zero_from;
     pending_.push_back(pending);
     ++stats_.accepted;
+    stats_.start_ref_accepted += pending.grant.start_ref;
     if (!to_send_.empty()) to_send_.pop_front();
     driving_grant_ = false;
   }
@@ -1224,6 +1240,11 @@ void UsEnv::report(const std::string& name) const {
       s.rejected[unsigned(UsStatus::kOverlap)], s.rejected[unsigned(UsStatus::kBadFrame)],
       s.rejected[unsigned(UsStatus::kBadProfile)], s.sent, s.underrun, s.mismatched, s.bursts_checked, s.bursts_exact,
       s.words_checked);
+  if (s.start_ref_accepted > 0) {
+    std::printf("%s: %" PRIu64 " grants with start_ref, %" PRIu64 " issued, %" PRIu64 " bursts exact, %" PRIu64
+                " of them from before the upstream frame start\n",
+                name.c_str(), s.start_ref_accepted, s.start_ref_issued, s.start_ref_exact, s.start_ref_before_frame);
+  }
 }
 
 // profiles

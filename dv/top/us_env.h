@@ -83,6 +83,11 @@ struct UsStats {
   uint64_t words_checked = 0;
   uint64_t ambiguous_checks = 0;
   uint64_t flushed = 0, abandoned = 0, bursts_cut = 0;
+  // grants whose start word follows the delimiter
+  uint64_t start_ref_accepted = 0;
+  uint64_t start_ref_issued = 0;
+  uint64_t start_ref_exact = 0;
+  uint64_t start_ref_before_frame = 0;  // exact bursts with u0 before the upstream frame start
 };
 
 class UsEnv {
@@ -168,6 +173,9 @@ class UsEnv {
   int64_t frame_start(const FrameArrival& frame) const;
   // u0 of a start word in a frame
   int64_t burst_start(const FrameArrival& frame, unsigned start) const;
+  // u0 of a grant of the frame with the active bank's profiles, start_ref
+  // included
+  int64_t burst_u0(const FrameArrival& frame, const UsGrant& grant) const;
 
   // grants: queued in order, each driven from its edge on until accepted
   void submit(const UsGrant& grant, uint64_t not_before = 0);
@@ -255,6 +263,7 @@ class UsEnv {
     bool window_done = false;
     uint64_t window_end_edge = 0;
     UsPayloadResult payload;
+    int64_t frame_start = 0;
     bool en_faults = false;
     bool data_faults = false;
     bool outcome_seen = false;
