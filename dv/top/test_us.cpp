@@ -98,9 +98,10 @@ uint32_t random_eq_delay(Harness& h, const UsBuild& build, uint64_t above_limit)
 
 // With +start_ref=1 half the grants mark the first bit after the delimiter.
 // Most of those move their start word past the header, so the burst stays
-// where the spacing put it, and the rest keep it, so their u0 moves back.
-// The draws come after the others, so the stimulus without the plusarg is
-// unchanged.
+// where the spacing put it. The rest keep it, so their u0 moves back, and a
+// frame's first grant among them starts at word 0 or 1, before the upstream
+// frame. The draws come after the others, so the stimulus without the
+// plusarg is unchanged.
 void random_frame_grants(UsEnv& env, const FrameArrival& frame, unsigned count) {
   Harness& h = env.h;
   const bool draw_start_ref = h.plusarg("start_ref", 0) != 0;
@@ -125,6 +126,7 @@ void random_frame_grants(UsEnv& env, const FrameArrival& frame, unsigned count) 
       const unsigned reference = unsigned(h.random_below(8));
       grant.start_ref = reference >= 4;
       if (reference >= 4 && reference < 7) grant.start += 2 * (config.profiles[grant.profile % 8].repeats + 1);
+      if (reference == 7 && i == 0) grant.start = unsigned(h.random_below(2));
     }
     env.submit(grant);
     if (h.random_below(100) < 4) {
