@@ -89,8 +89,8 @@ struct Placer {
     return grant;
   }
   void submit_at(const UsGrant& grant) {
-    const int64_t first = int64_t(grant.start) - (grant.start_ref ? header_words(env.config().profiles[grant.profile]) : 0);
-    cursor = first + clear_words(env, grant);
+    const unsigned header = grant.start_ref ? header_words(env.config().profiles[grant.profile]) : 0;
+    cursor = int64_t(grant.start) - header + clear_words(env, grant);
     env.submit(grant);
   }
   void next(bool start_ref, unsigned profile, unsigned length) {
@@ -244,8 +244,8 @@ void late_cases(UsEnv& env, Cursor& cursor, unsigned profile) {
       break;
     }
     expect_last(h, env, c.status,
-                std::string("start_ref ") + (c.start_ref ? "1" : "0") + " LATE boundary, I of the moved u0 - tau(c) = " +
-                    std::to_string(c.offset));
+                std::string("start_ref ") + (c.start_ref ? "1" : "0") +
+                    " LATE boundary, I of the moved u0 - tau(c) = " + std::to_string(c.offset));
   }
   env.set_issue_lead(8192);
 }
@@ -350,10 +350,6 @@ void bank_change_case(UsEnv& env, unsigned profile, unsigned new_repeats) {
   wait_verdicts(env);
   expect_tail(h, env, {UsStatus::kIssued, UsStatus::kLate, UsStatus::kIssued},
               "profile bank committed between acceptance and check");
-  drain(env);
-  // both banks equal again
-  env.write_shadow_profiles(shadow);
-  env.commit_profiles();
 }
 
 double cpu_seconds() { return double(std::clock()) / CLOCKS_PER_SEC; }
