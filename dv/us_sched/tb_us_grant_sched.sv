@@ -193,6 +193,8 @@ module tb_us_grant_sched #(
   longint accept_edge[int];
   hbl_grant_status_e verdict_status[int];
   longint verdict_edge[int];
+  longint issued_start[int];
+  logic issued_bank[int];
 
   bit waiting;
   bit wait_late;
@@ -299,8 +301,11 @@ module tb_us_grant_sched #(
       result.status = HBL_GRANT_BAD_PROFILE;
       return result;
     end
-    repeats = int'(profiles[result.bank][grant.req.profile].repeats);
+    repeats   = int'(profiles[result.bank][grant.req.profile].repeats);
     result.u0 = frame_start + 32 * longint'(grant.req.start);
+    if (grant.req.start_ref) begin
+      result.u0 -= 64 * (longint'(repeats) + 1);
+    end
     result.issue_time = result.u0 - longint'(result.lead) - longint'(ctrl.issue_lead);
     result.deadline = result.u0 - longint'(result.lead) - longint'(ISSUE_LEAD_MIN);
     result.end_bit = result.u0 + burst_bits(repeats, int'(grant.req.length), grant.req.fec_on) - 1 +
@@ -638,6 +643,8 @@ module tb_us_grant_sched #(
                      ));
               end
             end
+            issued_start[expect_grant.id] = longint'(burst.start);
+            issued_bank[expect_grant.id] = burst.bank;
             waiting = 1'b0;
             prev_valid = 1'b1;
             prev_u0 = expect_check.u0;
@@ -1594,6 +1601,335 @@ module tb_us_grant_sched #(
     ctrl.eq_delay = '0;
   endtask
 
+  // start reference
+
+  function automatic longint preamble_span(int repeats);
+    return 64 * (longint'(repeats) + 1);
+  endfunction
+
+  function automatic hbl_grant_req_t reference_grant(int frame, int start, int length,
+                                                     logic [PROFILE_BITS-1:0] profile);
+    hbl_grant_req_t req;
+    req = plain_grant(frame, start, length);
+    req.start_ref = 1'b1;
+    req.profile = profile;
+    return req;
+  endfunction
+
+  task automatic check_start(int id, longint u0, logic bank, string what);
+    if (!issued_start.exists(id)) begin
+      fail($sformatf("%s: not issued", what));
+    end else if (issued_start[id] != u0 % TIME_MOD || issued_bank[id] != bank) begin
+      fail($sformatf(
+           "%s: start %0d bank %0b, expected %0d bank %0b",
+           what,
+           issued_start[id],
+           issued_bank[id],
+           u0 % TIME_MOD,
+           bank
+           ));
+    end
+  endtask
+
+  // repeat counts loaded into the shadow bank, which is then committed, once
+  // no grant is queued and no burst refers to the shadow bank
+  task automatic commit_repeats(int counts[$]);
+    logic [1:0] banks;
+    banks = referred_banks();
+    while (outstanding != 0 || to_send.size() != 0 || grant_req_valid || banks[~active_bank]) begin
+      @(negedge clk);
+      banks = referred_banks();
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      if (p < counts.size()) begin
+        profiles[~active_bank][p].repeats = REPEAT_BITS'(counts[p]);
+      end else begin
+        profiles[~active_bank][p].repeats = profiles[active_bank][p].repeats;
+      end
+    end
+    wait_edges(4);
+    active_bank = ~active_bank;
+    wait_edges(4);
+  endtask
+
+  // profile 0 without repeats and profile 1 with the given count
+  task automatic commit_profile_one(int repeats);
+    int counts[$];
+    counts.push_back(0);
+    counts.push_back(repeats);
+    commit_repeats(counts);
+  endtask
+
+  // LATE boundary on the moved u0, with I - tau(c) of -1, 0 and +1 bit
+  task automatic late_boundary_reference(int delta, int repeats);
+    hbl_grant_req_t req;
+    int frame;
+    int id;
+    longint check_edge;
+    longint u0;
+    longint issue_lead;
+    wait_idle();
+    commit_profile_one(repeats);
+    frame = newest_frame();
+    req = reference_grant(frame, early_start(frame, 12_000 + preamble_span(repeats)), 4, 1);
+    id = submit(req, 0);
+    wait_accepted(id);
+    check_edge = accept_edge[id] + longint'(CHECK_LATENCY);
+    u0 = frames[frame].start + 32 * longint'(req.start) - preamble_span(repeats);
+    issue_lead = u0 - longint'(ctrl.lead) - check_edge * STEP - longint'(delta);
+    if (issue_lead < longint'(ISSUE_LEAD_MIN) || issue_lead >= (longint'(1) << ISSUE_LEAD_BITS)) begin
+      fail($sformatf("reference late boundary set-up: issue lead %0d", issue_lead));
+    end
+    ctrl.issue_lead = ISSUE_LEAD_BITS'(issue_lead);
+    check_status(id, (delta < 0) ? HBL_GRANT_LATE : HBL_GRANT_ISSUED, $sformatf(
+                 "reference late boundary %0d, %0d repeats", delta, repeats));
+    if (verdict_edge[id] != check_edge + ((delta > 0) ? 1 : 0)) begin
+      fail($sformatf(
+           "reference late boundary %0d: verdict at %0d, c(k) %0d",
+           delta,
+           verdict_edge[id],
+           check_edge
+           ));
+    end
+    wait_idle();
+    ctrl.issue_lead = ISSUE_LEAD_BITS'(ISSUE_LEAD_DEFAULT);
+  endtask
+
+  // OVERLAP boundary between the previous window end and a moved window start
+  task automatic gap_boundary_reference(int delta, int repeats);
+    hbl_grant_req_t first;
+    hbl_grant_req_t second;
+    int frame;
+    int id_first;
+    int id_second;
+    int step_words;
+    longint bits;
+    longint u1;
+    longint lag;
+    longint span;
+    wait_idle();
+    commit_profile_one(repeats);
+    frame = newest_frame();
+    span = preamble_span(repeats);
+    first = plain_grant(frame, early_start(frame, 20_000), 3);
+    bits = burst_bits(0, 3, 1'b0);
+    u1 = frames[frame].start + 32 * longint'(first.start) + bits - 1;
+    step_words = int'(ceil_div(bits + longint'(ctrl.lead) + 300 + span, 32));
+    if (step_words * 32 - span < 8 * W + 32) begin
+      step_words = int'(ceil_div(8 * W + 32 + span, 32));
+    end
+    second = reference_grant(frame, int'(first.start) + step_words, 2, 1);
+    lag = frames[frame].start + 32 * longint'(second.start) - span - longint'(ctrl.lead) - u1 -
+        longint'(delta);
+    if (lag < 0 || lag >= (longint'(1) << LASER_BITS)) begin
+      fail($sformatf("reference gap boundary set-up: lag %0d", lag));
+    end
+    ctrl.lag = LASER_BITS'(lag);
+    wait_edges(4);
+    id_first  = submit(first, 0);
+    id_second = submit(second, 0);
+    check_status(id_first, HBL_GRANT_ISSUED, "reference gap boundary, first");
+    check_status(id_second, (delta <= 0) ? HBL_GRANT_OVERLAP : HBL_GRANT_ISSUED, $sformatf(
+                 "reference gap boundary %0d, %0d repeats", delta, repeats));
+    wait_idle();
+    ctrl.lag = 64;
+  endtask
+
+  // OVERLAP at the 8W spacing, the moved start one word short of it or on it
+  task automatic spacing_reference(int delta_words, int repeats);
+    hbl_grant_req_t first;
+    hbl_grant_req_t second;
+    int frame;
+    int id_first;
+    int id_second;
+    longint span;
+    wait_idle();
+    commit_profile_one(repeats);
+    ctrl.lead = 0;
+    ctrl.lag  = 0;
+    wait_edges(4);
+    frame = newest_frame();
+    span = preamble_span(repeats);
+    first = plain_grant(frame, early_start(frame, 20_000), 1);
+    second =
+        reference_grant(frame, int'(first.start) + int'((8 * W + span) / 32) + delta_words, 1, 1);
+    id_first = submit(first, 0);
+    id_second = submit(second, 0);
+    check_status(id_first, HBL_GRANT_ISSUED, "reference spacing, first");
+    check_status(id_second, (delta_words < 0) ? HBL_GRANT_OVERLAP : HBL_GRANT_ISSUED, $sformatf(
+                 "reference spacing %0d words, %0d repeats", delta_words, repeats));
+    wait_idle();
+    ctrl.lead = 64;
+    ctrl.lag  = 64;
+  endtask
+
+  // The last word of one frame with 255 repeats, then the first words of
+  // the next frame: inside its window, a word short of its end and just
+  // past it. A moved start before the previous burst follows, which is LATE
+  // because its issue time lies before the previous one. The first word of
+  // a later frame is issued before that frame's upstream frame start.
+  task automatic frame_edge_reference();
+    hbl_grant_req_t req;
+    int frame;
+    int ids[$];
+    longint span;
+    longint last_u0;
+    longint last_end;
+    int next_words;
+    wait_idle();
+    commit_profile_one(255);
+    wait_frame();
+    frame = newest_frame();
+    span  = preamble_span(255);
+    if (frames[frame].start != frames[frame-1].start + 32 * longint'(FW)) begin
+      fail("reference frame edge set-up: frames not contiguous");
+    end
+
+    req = reference_grant(frame - 1, FW - 1, 1, 1);
+    ids.push_back(submit(req, 0));
+    last_u0 = frames[frame-1].start + 32 * (longint'(FW) - 1) - span;
+    last_end = last_u0 + burst_bits(255, 1, 1'b0) - 1 + longint'(ctrl.lag);
+    req = plain_grant(frame, 0, 1);
+    ids.push_back(submit(req, 0));
+    next_words =
+        int'(ceil_div(last_end + longint'(ctrl.lead) + 1 + span - frames[frame].start, 32));
+    req = reference_grant(frame, next_words - 1, 1, 1);
+    ids.push_back(submit(req, 0));
+    req = reference_grant(frame, next_words, 1, 1);
+    ids.push_back(submit(req, 0));
+    req = reference_grant(frame, 0, 1, 1);
+    ids.push_back(submit(req, 0));
+
+    check_status(ids[0], HBL_GRANT_ISSUED, "reference at the last word of a frame");
+    check_start(ids[0], last_u0, active_bank, "reference at the last word of a frame");
+    check_status(ids[1], HBL_GRANT_OVERLAP, "first word inside the previous window");
+    check_status(ids[2], HBL_GRANT_OVERLAP, "reference a word short of the previous window end");
+    check_status(ids[3], HBL_GRANT_ISSUED, "reference just past the previous window end");
+    check_start(ids[3], frames[frame].start + 32 * longint'(next_words) - span, active_bank,
+                "reference just past the previous window end");
+    check_status(ids[4], HBL_GRANT_LATE, "reference start before the previous burst");
+    wait_idle();
+
+    wait_frame();
+    frame = newest_frame();
+    req   = reference_grant(frame, 0, 1, 1);
+    ids.push_back(submit(req, 0));
+    check_status(ids[5], HBL_GRANT_ISSUED, "reference first word of a frame");
+    check_start(ids[5], frames[frame].start - span, active_bank, "reference first word of a frame");
+    wait_idle();
+  endtask
+
+  // a commit between a grant's acceptance and its check moves its start by
+  // the new bank's preamble, and one while it is held does not
+  task automatic bank_switch_reference();
+    hbl_grant_req_t req;
+    int frame;
+    int id;
+    logic bank;
+    wait_idle();
+    commit_profile_one(3);
+    profiles[~active_bank][1].repeats = REPEAT_BITS'(200);
+    wait_edges(4);
+    frame = newest_frame();
+    req = reference_grant(frame, early_start(frame, 4000 + preamble_span(255)), 4, 1);
+    id = submit(req, 0);
+    wait_accepted(id);
+    wait_edges(2);
+    active_bank = ~active_bank;
+    check_status(id, HBL_GRANT_ISSUED, "reference with a commit before the check");
+    check_start(id, frames[frame].start + 32 * longint'(req.start) - preamble_span(200),
+                active_bank, "reference with a commit before the check");
+    wait_idle();
+
+    frame = newest_frame();
+    bank = active_bank;
+    req = reference_grant(frame, early_start(frame, 20_000 + preamble_span(255)), 4, 1);
+    id = submit(req, 0);
+    wait_accepted(id);
+    while (edge_n < accept_edge[id] + longint'(CHECK_LATENCY) + 2) begin
+      @(negedge clk);
+    end
+    if (verdict_status.exists(id) || !waiting) begin
+      fail("reference held grant set-up");
+    end
+    active_bank = ~active_bank;
+    check_status(id, HBL_GRANT_ISSUED, "reference with a commit while held");
+    check_start(id, frames[frame].start + 32 * longint'(req.start) - preamble_span(200), bank,
+                "reference with a commit while held");
+    wait_idle();
+  endtask
+
+  // Every repeat count with start_ref 1 and every fifteenth with start_ref 0,
+  // as many counts at a time as there are profiles, one grant each, placed
+  // back to back from the next free time.
+  task automatic repeat_sweep();
+    int counts[$];
+    bit references[$];
+    int next;
+    int swept;
+    for (int repeats = 0; repeats < 256; repeats++) begin
+      counts.push_back(repeats);
+      references.push_back(1'b1);
+      if (repeats % 15 == 0) begin
+        counts.push_back(repeats);
+        references.push_back(1'b0);
+      end
+    end
+    next  = 0;
+    swept = 0;
+    while (next < counts.size()) begin
+      int chunk[$];
+      int ids[$];
+      int frame;
+      longint target;
+      chunk.delete();
+      ids.delete();
+      for (int p = 0; p < PROFILES && next + p < counts.size(); p++) begin
+        chunk.push_back(counts[next+p]);
+      end
+      commit_repeats(chunk);
+      target = (edge_n + 40) * STEP + longint'(ctrl.lead) + longint'(ctrl.issue_lead) + 2000;
+      if (prev_valid && prev_end + longint'(ctrl.lead) + 8 * W > target) begin
+        target = prev_end + longint'(ctrl.lead) + 8 * W;
+      end
+      for (int p = 0; p < PROFILES && next < counts.size(); p++) begin
+        hbl_grant_req_t req;
+        longint span;
+        longint start_words;
+        longint u0;
+        span = references[next] ? preamble_span(counts[next]) : 0;
+        frame = newest_frame();
+        start_words = ceil_div(target + span - frames[frame].start, 32);
+        if (start_words < 0) begin
+          start_words = 0;
+        end
+        if (start_words >= longint'(FW)) begin
+          break;
+        end
+        req = plain_grant(frame, int'(start_words), 1 + int'($urandom % 4));
+        req.start_ref = references[next];
+        req.profile = PROFILE_BITS'(p);
+        ids.push_back(submit(req, 0));
+        u0 = frames[frame].start + 32 * start_words - span;
+        // room for a check delayed by outcomes on the port
+        target = u0 + burst_bits(counts[next], int'(req.length), 1'b0) + longint'(ctrl.lag) +
+            longint'(ctrl.lead) + 16 * STEP;
+        if (target < u0 + 8 * W + 16 * STEP) begin
+          target = u0 + 8 * W + 16 * STEP;
+        end
+        next++;
+      end
+      foreach (ids[i]) begin
+        check_status(ids[i], HBL_GRANT_ISSUED, $sformatf("repeat sweep, grant %0d", swept + i));
+      end
+      swept += ids.size();
+      if (ids.size() == 0) begin
+        wait_frame();
+      end
+    end
+    wait_idle();
+  endtask
+
   // run
 
   initial begin
@@ -1712,6 +2048,18 @@ module tb_us_grant_sched #(
     static_boundaries();
     random_traffic(3);
     wait_idle();
+
+    for (int delta = -1; delta <= 1; delta++) begin
+      late_boundary_reference(delta, 255);
+      late_boundary_reference(delta, 0);
+      gap_boundary_reference(delta, 255);
+      gap_boundary_reference(delta, 0);
+    end
+    spacing_reference(-1, 255);
+    spacing_reference(0, 255);
+    frame_edge_reference();
+    bank_switch_reference();
+    repeat_sweep();
 
     // counters and events against the responses seen
     snapshot = 1'b1;
