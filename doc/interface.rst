@@ -661,7 +661,7 @@ Grant descriptor
    * - ``start_ref``
      - 1
      - start reference: 0 when ``start`` marks the first preamble bit, 1
-       when it marks the first bit after the delimiter
+       when it marks the first bit after the delimiter (see Frame timing)
    * - ``tag``
      - 8
      - returned with every response to the grant
@@ -713,14 +713,40 @@ frame. Writes in between apply to one or the other.
 
 The upstream frame of downstream frame n starts at line bit
 T(n) + RESPONSE_TIME(n) + EQ_DELAY(n), with the two register values held
-for frame n. A grant of frame n with start
-s sends the first bit of its preamble at upstream bit
+for frame n, which is upstream bit
 
 ::
 
-    u0 = ceil((T(n) + RESPONSE_TIME(n) + EQ_DELAY(n)) / R) + 32 s
+    F(n) = ceil((T(n) + RESPONSE_TIME(n) + EQ_DELAY(n)) / R)
 
 so in XG-PON the upstream frame start is rounded up to the next upstream bit.
+A grant of frame n with start s sends the first bit of its preamble at
+upstream bit u0. With ``start_ref`` at 0, ``start`` marks that bit. With
+``start_ref`` at 1, ``start`` marks the first bit after the delimiter, and
+u0 lies earlier by the preamble and delimiter, 64 (r + 1) bits:
+
+::
+
+    u0 = F(n) + 32 s                    (start_ref = 0)
+    u0 = F(n) + 32 s - 64 (r + 1)       (start_ref = 1)
+
+where r is the ``repeats`` value of the grant's profile in the profile bank
+active at the grant's check edge c(k), which is the bank the burst is sent
+with. With ``start_ref`` at 1, u0 lies before F(n) when 32 s < 64 (r + 1),
+by up to 16,384 bits. Every check and timing rule below takes this u0, and
+the BAD_FRAME limits on ``start`` and ``length`` are the same for both values.
+
+``start_ref`` at 1 gives the reference of the StartTime field of the
+bandwidth map's allocation structure in ITU-T G.987.3, 10-Gigabit-capable
+passive optical networks (XG-PON): Transmission convergence (TC) layer
+specification, clause 8 (XGTC framing), where StartTime locates the first
+word of the upstream XGTC burst and the PSBu of the PHY adaptation sublayer
+(clause 10) is sent ahead of it. ITU-T G.9807.1, 10-Gigabit-capable symmetric
+passive optical network (XGS-PON), Annex C, keeps the same reference. This
+reading follows the framing sublayer's design, and the text of the two
+recommendations was not at hand to check the clauses when this section was
+revised.
+
 Loss of sync (FRAME_LOST, or SIGNAL_LOST in sync) drops every entry, so a grant
 for a frame received before the loss is rejected as BAD_FRAME, and ``tx_en``
 stays 0 from the loss until a frame received after sync is declared again
@@ -805,9 +831,10 @@ accepted at edge a(k), is checked at edge c(k), the first edge not earlier
 than max(a(k) + 8, v(k-1) + 1) at which ``grant_rsp`` carries no outcome,
 where v(k-1) is the edge at which the previous grant's verdict was on
 ``grant_rsp``. No outcome is given at c(k), also when the grant passes and
-gets no verdict there. With u0 as above (computed from the table entry of its frame),
-u1 from the profile in force at c(k), and I = u0 - ``lead`` - ``ISSUE_LEAD``,
-the checks are, in this order, and the first that holds gives the verdict:
+gets no verdict there. With u0 as above (computed from the table entry of its
+frame and, with ``start_ref`` at 1, from the profile bank active at c(k)), u1
+from the profile in force at c(k), and I = u0 - ``lead`` - ``ISSUE_LEAD``, the
+checks are, in this order, and the first that holds gives the verdict:
 
 .. list-table::
    :header-rows: 1
