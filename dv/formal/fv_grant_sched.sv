@@ -521,7 +521,9 @@ module fv_grant_sched #(
     pop_ptr = u_sched.u_responses.pop_ptr_q;
     watch_ptr = pop_ptr + ptr_t'(outcome_ahead_q);
     s1_offset_ok = u_sched.s1_q.offset == grant_offset(u_sched.s1_q.entry.grant.start);
-    s2_offset_ok = u_sched.s2_q.offset == grant_offset(u_sched.s2_q.entry.grant.start);
+    s2_offset_ok = u_sched.s2_q.offset == grant_offset(u_sched.s2_q.entry.grant.start)
+        - preamble_offset(u_sched.s2_q.entry.grant.start_ref,
+        u_sched.repeats_q[u_sched.bank_late_q][u_sched.s2_q.entry.grant.profile]);
     s1_static_ok = u_sched.s1_q.bad_static ==
         bad_static(u_sched.s1_q.entry.grant.start, u_sched.s1_q.entry.grant.length);
     s2_static_ok = u_sched.s2_q.bad_static ==
@@ -546,6 +548,11 @@ module fv_grant_sched #(
 
   function automatic time_t grant_offset(logic [GRANT_WORD_BITS-1:0] start);
     return time_t'(start) << 5;
+  endfunction
+
+  // with start_ref set the start word follows the preamble and delimiter
+  function automatic time_t preamble_offset(logic start_ref, logic [REPEAT_BITS-1:0] repeats);
+    return start_ref ? time_t'(64 * (32'(repeats) + 1)) : '0;
   endfunction
 
   function automatic logic bad_static(logic [GRANT_WORD_BITS-1:0] start,

@@ -132,10 +132,11 @@ module tb_fv_grant_sched #(
     ctrl.lag = LASER_BITS'($urandom_range(64, 0));
     ctrl.issue_lead = ISSUE_LEAD_BITS'($urandom_range(8192, ISSUE_LEAD_MIN));
     ctrl.profile_count = 4'($urandom_range(Cfg.profiles, 1));
-    // the frame start lies a little past the issue lead, so grants wait
-    // some hundred edges for their issue time
-    ctrl.response =
-        RESPONSE_BITS'(R * (32'(ctrl.issue_lead) + 32'(ctrl.lead) + $urandom_range(3000, 500)));
+    // the frame start lies a little past the issue lead and the longest
+    // preamble of a grant with start_ref set, so grants wait some hundred
+    // edges for their issue time
+    ctrl.response = RESPONSE_BITS'(R * (32'(ctrl.issue_lead) + 32'(ctrl.lead) + 256 +
+        $urandom_range(3000, 500)));
     ctrl.eq_delay = '0;
     for (int b = 0; b < 2; b++) begin
       for (int p = 0; p < MAX_PROFILES; p++) begin
@@ -167,10 +168,11 @@ module tb_fv_grant_sched #(
     end
     grant_req.sfc_low = chance(8) ? SFC_LOW_BITS'($urandom()) :
         recent_sfc[chance(4)?$urandom_range(ENTRIES-1, 1) : 0];
-    // starts mostly rise in steps wider than a burst, so that many pass
+    // starts mostly rise in steps wider than a burst with its preamble moved
+    // ahead of the start, so that many pass
     start = GRANT_WORD_BITS'($urandom());
     if (!chance(16)) begin
-      start = GRANT_WORD_BITS'(25 * (frame_requests % 4) + $urandom_range(4, 0));
+      start = GRANT_WORD_BITS'(33 * (frame_requests % 4) + $urandom_range(4, 0));
     end
     grant_req.start  = start;
     grant_req.length = GRANT_WORD_BITS'(chance(16) ? 0 : $urandom_range(10, 1));
@@ -178,6 +180,7 @@ module tb_fv_grant_sched #(
     grant_req.profile = PROFILE_BITS'($urandom_range(Cfg.profiles, 0));
     grant_req.fec_on = 1'($urandom());
     grant_req.seed = SCRAMBLER_BITS'({$urandom(), $urandom()});
+    grant_req.start_ref = 1'($urandom());
     requests++;
   endtask
 
@@ -262,7 +265,10 @@ module tb_fv_grant_sched #(
       outcome.length_mismatch = chance(4);
     end
 
-    active_bank = 1'b0;
+    // commits now and then, so that a grant can be checked on the other bank
+    if (chance(500)) begin
+      active_bank = !active_bank;
+    end
     snapshot = chance(50);
   endtask
 
