@@ -1819,13 +1819,17 @@ module tb_us_grant_sched #(
     wait_idle();
   endtask
 
-  // a commit between a grant's acceptance and its check moves its start by
-  // the new bank's preamble, and one while it is held does not
+  // A commit between a grant's acceptance and its check moves its start by
+  // the new bank's preamble, also while the grant waits behind a held one.
+  // A commit after the check does not.
   task automatic bank_switch_reference();
     hbl_grant_req_t req;
+    hbl_grant_req_t next_req;
     int frame;
     int id;
+    int next_id_held;
     logic bank;
+    int repeats;
     wait_idle();
     commit_profile_one(3);
     profiles[~active_bank][1].repeats = REPEAT_BITS'(200);
@@ -1841,8 +1845,36 @@ module tb_us_grant_sched #(
                 active_bank, "reference with a commit before the check");
     wait_idle();
 
+    // the second grant sits in the check stage while the first is held
     frame = newest_frame();
     bank = active_bank;
+    req = reference_grant(frame, early_start(frame, 20_000 + preamble_span(255)), 4, 1);
+    next_req = reference_grant(frame, int'(req.start) + 1000, 4, 1);
+    id = submit(req, 0);
+    next_id_held = submit(next_req, 0);
+    wait_accepted(next_id_held);
+    while (edge_n < accept_edge[next_id_held] + longint'(CHECK_LATENCY) + 2) begin
+      @(negedge clk);
+    end
+    if (verdict_status.exists(
+            id
+        ) || verdict_status.exists(
+            next_id_held
+        ) || !waiting || wait_grant.id != id) begin
+      fail("reference commit behind a held grant set-up");
+    end
+    active_bank = ~active_bank;
+    check_status(id, HBL_GRANT_ISSUED, "reference held across a commit");
+    check_start(id, frames[frame].start + 32 * longint'(req.start) - preamble_span(200), bank,
+                "reference held across a commit");
+    check_status(next_id_held, HBL_GRANT_ISSUED, "reference checked behind a held grant");
+    check_start(next_id_held, frames[frame].start + 32 * longint'(next_req.start) - preamble_span(3
+                ), ~bank, "reference checked behind a held grant");
+    wait_idle();
+
+    frame = newest_frame();
+    bank = active_bank;
+    repeats = int'(profiles[bank][1].repeats);
     req = reference_grant(frame, early_start(frame, 20_000 + preamble_span(255)), 4, 1);
     id = submit(req, 0);
     wait_accepted(id);
@@ -1854,7 +1886,7 @@ module tb_us_grant_sched #(
     end
     active_bank = ~active_bank;
     check_status(id, HBL_GRANT_ISSUED, "reference with a commit while held");
-    check_start(id, frames[frame].start + 32 * longint'(req.start) - preamble_span(200), bank,
+    check_start(id, frames[frame].start + 32 * longint'(req.start) - preamble_span(repeats), bank,
                 "reference with a commit while held");
     wait_idle();
   endtask
