@@ -360,7 +360,8 @@ module hbl_us_grant_sched #(
       body = time_t'(s1_q.entry.grant.length);
     end
 
-    // the preamble and delimiter end at the start word with start_ref set
+    // with start_ref set the burst ends a fixed distance after the start
+    // word, whatever its preamble, so extra leaves out the repeats
     tail_end = s1_q.entry.grant.start_ref ? '1 : time_t'(63);
   end
 
