@@ -482,6 +482,7 @@ module fv_grant_sched #(
   logic s1_listed;
   logic s1_offset_ok;
   logic s2_offset_ok;
+  time_t s2_preamble;
   logic s1_static_ok;
   logic s2_static_ok;
   logic s2_listed;
@@ -521,9 +522,12 @@ module fv_grant_sched #(
     pop_ptr = u_sched.u_responses.pop_ptr_q;
     watch_ptr = pop_ptr + ptr_t'(outcome_ahead_q);
     s1_offset_ok = u_sched.s1_q.offset == grant_offset(u_sched.s1_q.entry.grant.start);
-    s2_offset_ok = u_sched.s2_q.offset == grant_offset(u_sched.s2_q.entry.grant.start)
-        - preamble_offset(u_sched.s2_q.entry.grant.start_ref,
-        u_sched.repeats_q[u_sched.bank_late_q][u_sched.s2_q.entry.grant.profile]);
+    s2_preamble = preamble_offset(
+      u_sched.s2_q.entry.grant.start_ref,
+      u_sched.repeats_q[u_sched.bank_late_q][u_sched.s2_q.entry.grant.profile]
+    );
+    s2_offset_ok = u_sched.s2_q.offset ==
+        grant_offset(u_sched.s2_q.entry.grant.start) - s2_preamble;
     s1_static_ok = u_sched.s1_q.bad_static ==
         bad_static(u_sched.s1_q.entry.grant.start, u_sched.s1_q.entry.grant.length);
     s2_static_ok = u_sched.s2_q.bad_static ==
