@@ -379,6 +379,13 @@ EventCounts& EventCounts::operator+=(const EventCounts& o) {
   loss_hec += o.loss_hec;
   loss_errored += o.loss_errored;
   loss_pli += o.loss_pli;
+  alloc_corrected += o.alloc_corrected;
+  alloc_fail += o.alloc_fail;
+  alloc_matched += o.alloc_matched;
+  chain_orphan += o.chain_orphan;
+  fwi += o.fwi;
+  burst_dropped += o.burst_dropped;
+  allocs_dropped += o.allocs_dropped;
   return *this;
 }
 
@@ -390,7 +397,10 @@ std::string EventCounts::describe() const {
       << " ploam_received " << ploam_received << " ploam_errored " << ploam_errored << " ploam_dropped_full "
       << ploam_dropped_full << " frame_delivered " << frame_delivered << " frame_errored " << frame_errored
       << " frame_idle " << frame_idle << " frame_other_port " << frame_other_port << " hdr_corrected "
-      << hdr_corrected << " loss_hec " << loss_hec << " loss_errored " << loss_errored << " loss_pli " << loss_pli;
+      << hdr_corrected << " loss_hec " << loss_hec << " loss_errored " << loss_errored << " loss_pli " << loss_pli
+      << " alloc_corrected " << alloc_corrected << " alloc_fail " << alloc_fail << " alloc_matched " << alloc_matched
+      << " chain_orphan " << chain_orphan << " fwi " << fwi << " burst_dropped " << burst_dropped
+      << " allocs_dropped " << allocs_dropped;
   return out.str();
 }
 
@@ -404,6 +414,70 @@ bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci) {
     found = true;
   }
   return found;
+}
+
+int alloc_lookup(const OnuConfig& config, uint32_t alloc_id) {
+  for (size_t a = 0; a < config.allocs.size(); ++a) {
+    if (config.allocs[a].valid && config.allocs[a].alloc_id == alloc_id) return int(a);
+  }
+  return -1;
+}
+
+// grant descriptors
+
+BwmapGrant BwmapGrant::unpack(const std::array<uint32_t, 4>& words) {
+  auto field = [&words](unsigned low, unsigned width) {
+    uint64_t value = 0;
+    for (unsigned i = 0; i < width; ++i) {
+      const unsigned bit = low + i;
+      value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+    }
+    return value;
+  };
+  BwmapGrant grant;
+  grant.seed = field(0, 58);
+  grant.fec_on = field(58, 1);
+  grant.profile = unsigned(field(59, 3));
+  grant.length = uint32_t(field(62, 16));
+  grant.start = uint32_t(field(78, 16));
+  grant.sfc_low = unsigned(field(94, 8));
+  grant.tag = unsigned(field(102, 8));
+  grant.start_ref = field(110, 1);
+  return grant;
+}
+
+bool BwmapGrant::operator==(const BwmapGrant& o) const {
+  return start_ref == o.start_ref && tag == o.tag && sfc_low == o.sfc_low && start == o.start &&
+         length == o.length && profile == o.profile && fec_on == o.fec_on && seed == o.seed;
+}
+
+std::string BwmapGrant::describe() const {
+  std::ostringstream out;
+  out << "tag " << tag << " sfc_low " << sfc_low << " start " << start << " length " << length << " profile "
+      << profile << " fec_on " << fec_on << " seed 0x" << std::hex << seed << std::dec << " start_ref " << start_ref;
+  return out.str();
+}
+
+uint32_t random_delay_step(uint32_t s) {
+  const uint32_t feedback = ((s >> 31) ^ (s >> 21) ^ (s >> 1) ^ s) & 1;
+  return (s << 1) | feedback;
+}
+
+void OnuPredictor::line_reset() {
+  const std::vector<PortEntry> ports(config_.ports.size());
+  const std::vector<AllocEntry> allocs(config_.allocs.size());
+  config_.onu_id = 0;
+  config_.onu_id_valid = false;
+  config_.ports = ports;
+  config_.allocs = allocs;
+  config_.fec_on = 0;
+  config_.random_range = 0;
+  config_.grants_held = false;
+  fifo_.clear();
+  totals_ = EventCounts();
+  open_ = false;
+  lfsr_ = 1;
+  fifo_count_ = queue_count_ = 0;
 }
 
 void OnuPredictor::ploam_pop() {
@@ -434,6 +508,7 @@ FramePrediction OnuPredictor::frame(const DeliveredFrame& delivered) {
   out.ploam_count = unsigned(hlend.field) & kMaxPloamCount;
   out.payload_start = header_bytes(out.bwmap_len, out.ploam_count);
   header(delivered, out);
+  bwmap(out, out);
   payload(delivered, out);
   totals_ += out.events;
   return out;
@@ -493,6 +568,95 @@ void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out)
     }
     if (message.cut) return;
   }
+}
+
+// The bandwidth map, from the frame record and the allocation units as the
+// parser gives them.
+void OnuPredictor::bwmap(const FramePrediction& frame, FramePrediction& out) {
+  // the frame record closes a burst left open by a map cut between structures
+  close_burst(out);
+  if (!config_.grants_held) fifo_count_ = queue_count_ = 0;
+
+  unsigned structures = 0;
+  for (const Unit& unit : frame.units) {
+    if (unit.kind != UnitKind::kAlloc) break;
+    ++structures;
+    const HecResult decoded = hec_decode(unit.data);
+    if (!decoded.valid || unit.errored) {
+      ++out.events.alloc_fail;
+      close_burst(out);
+      continue;
+    }
+    if (decoded.flipped) ++out.events.alloc_corrected;
+    const Allocation allocation = allocation_of(decoded.field);
+    const int tcont = alloc_lookup(config_, allocation.alloc_id);
+    if (tcont < 0) {
+      close_burst(out);
+      continue;
+    }
+    ++out.events.alloc_matched;
+    if (allocation.fwi) ++out.events.fwi;
+
+    if (allocation.start_time == kStartTimeChain) {
+      if (!open_) {
+        ++out.events.chain_orphan;
+        continue;
+      }
+      ++stats_.chained;
+    } else {
+      close_burst(out);
+      open_ = true;
+      burst_ = Burst();
+      burst_.sfc = frame.sfc;
+      burst_.first = allocation;
+      burst_.random_delay = config_.allocs[size_t(tcont)].random_delay;
+    }
+    // the allocations of the open burst take places while they wait
+    if (queue_count_ + burst_.allocations >= config_.alloc_queue) burst_.queue_full = true;
+    ++burst_.allocations;
+    burst_.grant_sum += allocation.grant_size;
+  }
+  // a map cut by truncation ends with an errored unit, which has closed it
+  if (structures == frame.bwmap_len) close_burst(out);
+}
+
+void OnuPredictor::close_burst(FramePrediction& out) {
+  if (!open_) return;
+  open_ = false;
+  if (burst_.queue_full || fifo_count_ >= config_.descriptor_fifo) {
+    if (burst_.queue_full) {
+      ++out.events.allocs_dropped;
+    } else {
+      ++out.events.burst_dropped;
+    }
+    if (!config_.grants_held) ++stats_.ambiguous_drops;
+    return;
+  }
+  ++fifo_count_;
+  queue_count_ += burst_.allocations;
+
+  const Allocation& first = burst_.first;
+  BwmapGrant grant;
+  grant.sfc_low = unsigned(burst_.sfc & 0xFF);
+  grant.length = uint32_t(std::min<uint64_t>(0xFFFF, 2 + (first.ploamu ? 12 : 0) + burst_.grant_sum));
+  grant.profile = first.profile;
+  grant.fec_on = (config_.fec_on >> first.profile) & 1;
+  grant.seed = (burst_.sfc & kFieldMask) << 7 | (first.start_time & 0x7F);
+  grant.start = first.start_time;
+  if (burst_.random_delay) {
+    lfsr_ = random_delay_step(lfsr_);
+    const uint32_t frame_end = config_.us_frame_words - 1;
+    const uint32_t room = first.start_time >= frame_end ? 0 : frame_end - first.start_time;
+    const uint32_t bound = std::min(config_.random_range, room);
+    grant.delay = uint32_t((uint64_t(lfsr_ & 0xFFFF) * (bound + 1)) >> 16);
+    grant.start += grant.delay;
+    if (room < config_.random_range) ++stats_.clamped;
+    if (grant.delay) ++stats_.delayed;
+  }
+  ++stats_.grants;
+  if (grant.length == 0xFFFF) ++stats_.saturated;
+  if (grant.fec_on) ++stats_.fec_on;
+  out.grants.push_back(grant);
 }
 
 void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out) {
@@ -557,7 +721,8 @@ void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out
 // registers
 
 std::array<uint64_t, 21> counter_registers(const EventCounts& c) {
-  return {c.frame_ok,        c.hlend_corrected, c.hlend_fail,       0, 0, 0, 0, 0, 0, 0,
+  return {c.frame_ok,        c.hlend_corrected, c.hlend_fail,       c.alloc_corrected, c.alloc_fail,
+          c.alloc_matched,   c.chain_orphan,    c.fwi,              c.burst_dropped,   c.allocs_dropped,
           c.ploam_received,  c.ploam_errored,   c.ploam_dropped_full, c.frame_delivered, c.frame_errored,
           c.frame_idle,      c.frame_other_port, c.hdr_corrected,   c.loss_hec,         c.loss_errored,
           c.loss_pli};
@@ -565,7 +730,9 @@ std::array<uint64_t, 21> counter_registers(const EventCounts& c) {
 
 uint32_t irq_bits(const EventCounts& c) {
   return uint32_t(c.hlend_fail > 0) << 0 | uint32_t(c.ploam_received > 0) << 1 | uint32_t(c.ploam_errored > 0) << 2 |
-         uint32_t(c.ploam_dropped_full > 0) << 3 | uint32_t(c.loss_hec + c.loss_errored + c.loss_pli > 0) << 9 |
+         uint32_t(c.ploam_dropped_full > 0) << 3 | uint32_t(c.alloc_fail > 0) << 4 | uint32_t(c.chain_orphan > 0) << 5 |
+         uint32_t(c.fwi > 0) << 6 | uint32_t(c.burst_dropped > 0) << 7 | uint32_t(c.allocs_dropped > 0) << 8 |
+         uint32_t(c.loss_hec + c.loss_errored + c.loss_pli > 0) << 9 |
          uint32_t(c.frame_errored > 0) << 10;
 }
 
@@ -678,6 +845,57 @@ void XgemStreamChecker::finish() {
   if (!packet_.empty()) fail("stream ended inside a frame");
   if (!expected_.empty()) {
     fail(std::to_string(expected_.size()) + " expected frames not delivered, first " + user_of(expected_.front()).describe());
+  }
+}
+
+// grant descriptor scoreboard
+
+void GrantChecker::fail(const std::string& what) {
+  if (errors_.size() < 20) errors_.push_back("grant descriptors: " + what);
+}
+
+void GrantChecker::expect(const FramePrediction& frame) {
+  for (const BwmapGrant& grant : frame.grants) expected_.push_back(grant);
+  compare();
+}
+
+void GrantChecker::edge(bool valid, bool ready, const std::array<uint32_t, 4>& words) {
+  if (offered_ && valid && words != offer_) fail("descriptor " + std::to_string(taken_) + " changed while offered");
+  offered_ = valid && !ready;
+  offer_ = words;
+  if (!valid || !ready) return;
+  BwmapGrant grant = BwmapGrant::unpack(words);
+  seen_.push_back(grant);
+  ++taken_;
+  compare();
+}
+
+void GrantChecker::compare() {
+  while (!seen_.empty() && !expected_.empty()) {
+    BwmapGrant want = expected_.front();
+    want.tag = unsigned(checked_ & 0xFF);
+    const BwmapGrant& got = seen_.front();
+    if (!(got == want)) fail("descriptor " + std::to_string(checked_) + ": " + got.describe() + ", model " + want.describe());
+    expected_.pop_front();
+    seen_.pop_front();
+    ++checked_;
+  }
+  if (seen_.size() > 4096) fail(std::to_string(seen_.size()) + " descriptors taken that the model has not predicted");
+}
+
+void GrantChecker::line_reset() {
+  for (const BwmapGrant& grant : seen_) fail("descriptor taken before the line reset and never predicted: " + grant.describe());
+  seen_.clear();
+  expected_.clear();
+  checked_ = 0;
+  offered_ = false;
+}
+
+void GrantChecker::finish(size_t held) {
+  if (!seen_.empty()) fail(std::to_string(seen_.size()) + " descriptors taken that the model never predicted, first " + seen_.front().describe());
+  if (expected_.size() != held) {
+    fail(std::to_string(expected_.size()) + " predicted descriptors not taken, " + std::to_string(held) + " expected to wait" +
+         (expected_.empty() ? std::string() : ", first " + expected_.front().describe()));
   }
 }
 

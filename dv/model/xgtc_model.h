@@ -173,10 +173,27 @@ struct PortEntry {
   bool omci = false;
 };
 
+struct AllocEntry {
+  bool valid = false;
+  uint32_t alloc_id = 0;
+  bool random_delay = false;
+};
+
 struct OnuConfig {
   uint32_t onu_id = 0;
   bool onu_id_valid = false;
   std::vector<PortEntry> ports;
+  std::vector<AllocEntry> allocs;
+  unsigned fec_on = 0;        // FEC_CTRL, one bit per burst profile
+  uint32_t random_range = 0;  // RANDOM_DELAY
+  uint32_t us_frame_words = 38880;
+  unsigned descriptor_fifo = 32;  // max_grants
+  unsigned alloc_queue = 384;     // max_allocs x (max_eqd_frames + 2)
+  // The PHY takes no descriptor and the framer pops no allocation (upstream
+  // disabled), so both fill across frames. Otherwise everything of a map is
+  // taken and popped before the next frame record, and a drop inside one map
+  // cannot be told apart from timing, so it is reported as ambiguous.
+  bool grants_held = false;
   unsigned ploam_depth = 8;
   bool keep_cut_ploam = true;   // a PLOAM message cut by truncation is kept with errored set
   bool zero_pli_beat = true;    // a PLI 0 frame of an enabled port leaves one beat with TKEEP 0
@@ -187,6 +204,28 @@ struct OnuConfig {
 
 // whether a valid entry holds the Port-ID, and its OMCI mark
 bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci);
+// T-CONT index of the lowest valid entry with the Alloc-ID, or -1
+int alloc_lookup(const OnuConfig& config, uint32_t alloc_id);
+
+// grant descriptor of the bandwidth map, hbl_grant_req_t with start_ref
+struct BwmapGrant {
+  bool start_ref = true;
+  unsigned tag = 0;
+  unsigned sfc_low = 0;
+  uint32_t start = 0;
+  uint32_t length = 0;
+  unsigned profile = 0;
+  bool fec_on = false;
+  uint64_t seed = 0;
+  uint32_t delay = 0;  // model only: the random delay in start
+
+  static BwmapGrant unpack(const std::array<uint32_t, 4>& words);
+  bool operator==(const BwmapGrant& other) const;
+  std::string describe() const;
+};
+
+// x^32 + x^22 + x^2 + x + 1, shifted towards bit 31
+uint32_t random_delay_step(uint32_t state);
 
 enum class UnitKind { kAlloc, kPloam };
 
@@ -238,6 +277,8 @@ struct EventCounts {
   uint64_t ploam_received = 0, ploam_errored = 0, ploam_dropped_full = 0;
   uint64_t frame_delivered = 0, frame_errored = 0, frame_idle = 0, frame_other_port = 0;
   uint64_t hdr_corrected = 0, loss_hec = 0, loss_errored = 0, loss_pli = 0;
+  uint64_t alloc_corrected = 0, alloc_fail = 0, alloc_matched = 0, chain_orphan = 0, fwi = 0;
+  uint64_t burst_dropped = 0, allocs_dropped = 0;
   EventCounts& operator+=(const EventCounts& other);
   bool operator==(const EventCounts& other) const;
   std::string describe() const;
@@ -254,7 +295,13 @@ struct FramePrediction {
   std::vector<XgemRx> xgem;     // delivered on the XGEM stream
   Loss loss = Loss::kNone;
   uint32_t loss_word = 0;       // word of the header that lost delineation
+  std::vector<BwmapGrant> grants;  // descriptors of the bursts closed by this frame, tag 0
   EventCounts events;
+};
+
+struct BwmapStats {
+  uint64_t grants = 0, delayed = 0, clamped = 0, saturated = 0, chained = 0, fec_on = 0;
+  uint64_t ambiguous_drops = 0;  // drops in a map while grants are not held
 };
 
 class OnuPredictor {
@@ -270,19 +317,72 @@ class OnuPredictor {
   void ploam_pop();
 
   const EventCounts& totals() const { return totals_; }
+  const BwmapStats& bwmap_stats() const { return stats_; }
+
+  // RANDOM_SEED write, between frames; 0 is stored as 1
+  void load_seed(uint32_t seed) { lfsr_ = seed ? seed : 1; }
+  // the PHY has taken every held descriptor and the framer popped every list
+  void release_grants() { fifo_count_ = queue_count_ = 0; }
+  // what a line reset clears, the configuration included
+  void line_reset();
 
  private:
+  struct Burst {
+    uint64_t sfc = 0;
+    Allocation first;
+    bool random_delay = false;
+    unsigned allocations = 0;
+    uint64_t grant_sum = 0;
+    bool queue_full = false;
+  };
   void header(const DeliveredFrame& delivered, FramePrediction& out);
   void payload(const DeliveredFrame& delivered, FramePrediction& out);
+  void bwmap(const FramePrediction& frame, FramePrediction& out);
+  void close_burst(FramePrediction& out);
 
   OnuConfig config_;
   std::deque<PloamRx> fifo_;
   EventCounts totals_;
+  BwmapStats stats_;
+  bool open_ = false;
+  Burst burst_;
+  uint32_t lfsr_ = 1;
+  unsigned fifo_count_ = 0;   // descriptors in the FIFO
+  unsigned queue_count_ = 0;  // allocations in the queue, the open burst's included
+};
+
+// Scoreboard of the descriptors that the PHY takes (grant_valid and
+// grant_ready at one edge) against the predicted ones, in order. Tags count
+// the descriptors taken since the line reset.
+class GrantChecker {
+ public:
+  void expect(const FramePrediction& frame);
+  // one line edge of the link
+  void edge(bool valid, bool ready, const std::array<uint32_t, 4>& words);
+  // descriptors not yet taken are lost, and the tag count restarts
+  void line_reset();
+  // call when the stimulus has ended; `held` descriptors may stay untaken
+  void finish(size_t held = 0);
+  const std::vector<std::string>& errors() const { return errors_; }
+  uint64_t checked() const { return checked_; }
+  uint64_t taken() const { return taken_; }
+  size_t pending() const { return expected_.size(); }
+
+ private:
+  void fail(const std::string& what);
+  void compare();
+
+  std::deque<BwmapGrant> expected_;
+  std::deque<BwmapGrant> seen_;
+  std::vector<std::string> errors_;
+  uint64_t taken_ = 0;
+  uint64_t checked_ = 0;
+  bool offered_ = false;
+  std::array<uint32_t, 4> offer_{};
 };
 
 // counter values in register order (FRAMES_ACCEPTED at 0x300 to
-// XGEM_LOSS_PLI at 0x350); the bandwidth map's counters stay 0 until it is
-// built
+// XGEM_LOSS_PLI at 0x350)
 std::array<uint64_t, 21> counter_registers(const EventCounts& counts);
 // IRQ_STATUS bits that the counts raise
 uint32_t irq_bits(const EventCounts& counts);
