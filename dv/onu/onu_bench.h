@@ -5,7 +5,9 @@
 #include <array>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -73,15 +75,29 @@ class OnuBench {
       if (slip) serdes.slip_pulse(cycle);
     };
     h.on_xgem_beat = [this](const XgemStreamBeat& beat) { take_beat(beat); };
+    strobe_phase = unsigned(h.random_below(4));
+    h.us_source = [this](uint64_t cycle, LineInputs& in) {
+      in.tx_strobe = !this->h.xgspon() && (cycle & 3) == strobe_phase;
+    };
+    h.on_line_outputs = [this](const LineOutputs& out) {
+      grants.edge(out.link.grant_valid, out.link.grant_ready, out.link.grant);
+      if (on_outputs) on_outputs(out);
+    };
     phy.set_keep_codewords(true);
 
     h.run_line_cycles(8);
     const uint32_t build = read(xgtc_reg(HBL_XGTC_BUILD_OFFSET));
     ports = HBL_FIELD_GET(build, HBL_XGTC_BUILD_XGEM_PORTS);
     ploam_depth = HBL_FIELD_GET(build, HBL_XGTC_BUILD_PLOAM_RX_DEPTH);
-    if (ports == 0 || ploam_depth == 0) h.fatal("onu: BUILD reads " + hex(build));
+    alloc_ids = HBL_FIELD_GET(build, HBL_XGTC_BUILD_ALLOC_IDS);
+    max_allocs = HBL_FIELD_GET(build, HBL_XGTC_BUILD_MAX_ALLOCS);
+    if (ports == 0 || ploam_depth == 0 || alloc_ids == 0 || max_allocs == 0) h.fatal("onu: BUILD reads " + hex(build));
     config.ports.assign(ports, PortEntry());
+    config.allocs.assign(alloc_ids, AllocEntry());
     config.ploam_depth = ploam_depth;
+    config.us_frame_words = h.xgspon() ? 38880 : 9720;
+    config.descriptor_fifo = h.max_grants();
+    config.alloc_queue = max_allocs * (h.max_eqd_frames() + 2);
     predictor.config() = config;
 
     const SyncConfig sync;
@@ -94,6 +110,8 @@ class OnuBench {
     h.rx_source = nullptr;
     h.on_line_cycle = nullptr;
     h.on_xgem_beat = nullptr;
+    h.us_source = nullptr;
+    h.on_line_outputs = nullptr;
   }
 
   // registers
@@ -122,10 +140,60 @@ class OnuBench {
                                                          HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_OMCI, entry.omci) |
                                                          HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_VALID, entry.valid));
     }
+    for (unsigned a = 0; a < alloc_ids && a < wanted.allocs.size(); ++a) {
+      const AllocEntry& entry = wanted.allocs[a];
+      const AllocEntry& old = config.allocs[a];
+      if (entry.valid == old.valid && entry.alloc_id == old.alloc_id && entry.random_delay == old.random_delay) continue;
+      write(xgtc_reg(HBL_XGTC_ALLOC_ENTRY_OFFSET(a)), alloc_entry(entry));
+    }
+    if (wanted.fec_on != config.fec_on) write(xgtc_reg(HBL_XGTC_FEC_CTRL_OFFSET), wanted.fec_on & 0xF);
+    if (wanted.random_range != config.random_range) {
+      write(xgtc_reg(HBL_XGTC_RANDOM_DELAY_OFFSET), wanted.random_range & 0xFFFF);
+    }
     config.onu_id = wanted.onu_id;
     config.onu_id_valid = wanted.onu_id_valid;
     for (unsigned p = 0; p < ports && p < wanted.ports.size(); ++p) config.ports[p] = wanted.ports[p];
+    for (unsigned a = 0; a < alloc_ids && a < wanted.allocs.size(); ++a) config.allocs[a] = wanted.allocs[a];
+    config.fec_on = wanted.fec_on & 0xF;
+    config.random_range = wanted.random_range & 0xFFFF;
+    config.grants_held = wanted.grants_held;
     pending_configs_[from_sfc] = config;
+  }
+
+  static uint32_t alloc_entry(const AllocEntry& entry) {
+    return HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_ALLOC_ID, entry.alloc_id) |
+           HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_RANDOM_DELAY, entry.random_delay) |
+           HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_VALID, entry.valid);
+  }
+
+  // RANDOM_SEED, in the design at once and in the model before frame `from_sfc`
+  void load_seed(uint32_t seed, uint64_t from_sfc) {
+    write(xgtc_reg(HBL_XGTC_RANDOM_SEED_OFFSET), seed);
+    pending_seeds_[from_sfc] = seed;
+  }
+
+  // US_CTRL.enable. With it at 0 the PHY takes no descriptor and the framer
+  // pops no list, so the model holds them from frame `from_sfc` on. Enabling
+  // releases them, and the model takes them as released before that frame.
+  void enable_upstream(bool enable, uint64_t from_sfc) {
+    write(HBL_US_CTRL_OFFSET, enable ? HBL_US_CTRL_ENABLE_MASK : 0);
+    OnuConfig wanted = config;
+    wanted.grants_held = !enable;
+    if (enable) pending_releases_.insert(from_sfc);
+    configure(wanted, from_sfc);
+  }
+
+  // Upstream enabled with every grant rejected: the upstream frame at the
+  // PSync arrival, the largest issue lead and one burst profile, so a grant
+  // of profile 0 with a start up to 32,769 words is LATE and any other is
+  // BAD_PROFILE or BAD_FRAME. No SDU is asked for, and the lists are dropped
+  // as the verdicts come.
+  void reject_grants() {
+    write(HBL_RESPONSE_TIME_OFFSET, 0);
+    write(HBL_EQ_DELAY_OFFSET, 0);
+    write(HBL_ISSUE_LEAD_OFFSET, HBL_ISSUE_LEAD_ISSUE_LEAD_MASK);
+    write(HBL_PROFILE_COUNT_OFFSET, 1);
+    write(HBL_US_CTRL_OFFSET, HBL_US_CTRL_ENABLE_MASK);
   }
 
   // a configuration with the given Port-IDs enabled in random entries, one
@@ -229,6 +297,30 @@ class OnuBench {
     return count;
   }
 
+  // Fits a map to the stimulus rules of the prompt model: at most
+  // max_grants bursts and alloc_queue allocations of this ONU (the others
+  // moved to Alloc-ID 0x3FFF, which no entry holds), and the bursts of
+  // profile 0 below the start that reject_grants() makes LATE, with room for
+  // the random delay.
+  void fit_bwmap(std::vector<Allocation>& bwmap) const {
+    unsigned opened = 0, matched = 0;
+    for (Allocation& a : bwmap) {
+      if (alloc_lookup(config, a.alloc_id) < 0) continue;
+      const bool opens = a.start_time != kStartTimeChain;
+      if (matched + 1 > config.alloc_queue || (opens && opened + 1 > config.descriptor_fifo)) {
+        a.alloc_id = 0x3FFF;
+        continue;
+      }
+      ++matched;
+      if (opens) ++opened;
+    }
+    const uint32_t limit = 32769 - config.random_range;
+    for (Allocation& a : bwmap) {
+      if (!h.xgspon() || a.profile != 0 || a.start_time == kStartTimeChain) continue;
+      if (a.start_time + config.random_range > 32769) a.start_time %= limit;
+    }
+  }
+
   // the end: a loss of signal after the last frame, the pipeline drained,
   // the stream, the PLOAM messages, the counters and the interrupt status
   // checked against the model
@@ -248,6 +340,12 @@ class OnuBench {
       if (!read_ploams_.empty()) {
         h.fail("onu: " + std::to_string(read_ploams_.size()) + " PLOAM messages read that the model never kept");
       }
+    }
+    grants.finish(held_grants);
+    for (const std::string& error : grants.errors()) h.fail("onu: " + error);
+    if (predictor.bwmap_stats().ambiguous_drops) {
+      h.fail("onu: the stimulus let " + std::to_string(predictor.bwmap_stats().ambiguous_drops) +
+             " bursts of one map be dropped while the PHY takes grants");
     }
     check_counters();
     check_irq();
@@ -284,6 +382,11 @@ class OnuBench {
                 static_cast<unsigned long long>(stream.frames_checked()),
                 static_cast<unsigned long long>(ploams_read));
     std::printf("%s: %s\n", what.c_str(), t.describe().c_str());
+    const BwmapStats& b = predictor.bwmap_stats();
+    std::printf("%s: %llu descriptors taken and checked, %llu delayed, %llu clamped, %llu saturated, %llu chained\n",
+                what.c_str(), static_cast<unsigned long long>(grants.checked()),
+                static_cast<unsigned long long>(b.delayed), static_cast<unsigned long long>(b.clamped),
+                static_cast<unsigned long long>(b.saturated), static_cast<unsigned long long>(b.chained));
   }
 
   Harness& h;
@@ -293,8 +396,14 @@ class OnuBench {
   OnuConfig config;  // as last written to the design
   OnuPredictor predictor;
   XgemStreamChecker stream;
+  GrantChecker grants;
+  std::function<void(const LineOutputs&)> on_outputs;
+  unsigned strobe_phase = 0;
+  size_t held_grants = 0;  // descriptors that stay in the FIFO at the end
   unsigned ports = 0;
   unsigned ploam_depth = 0;
+  unsigned alloc_ids = 0;
+  unsigned max_allocs = 0;
   uint64_t next_sfc = 0;
   std::vector<uint64_t> sent_sfcs;
   std::vector<FramePrediction> predictions;
@@ -311,7 +420,19 @@ class OnuBench {
         predictor.config().onu_id = it->second.onu_id;
         predictor.config().onu_id_valid = it->second.onu_id_valid;
         predictor.config().ports = kept_ports;
+        predictor.config().allocs = it->second.allocs;
+        predictor.config().fec_on = it->second.fec_on;
+        predictor.config().random_range = it->second.random_range;
+        predictor.config().grants_held = it->second.grants_held;
         it = pending_configs_.erase(it);
+      }
+      for (auto it = pending_releases_.begin(); it != pending_releases_.end() && *it <= delivered.sfc;) {
+        predictor.release_grants();
+        it = pending_releases_.erase(it);
+      }
+      for (auto it = pending_seeds_.begin(); it != pending_seeds_.end() && it->first <= delivered.sfc;) {
+        predictor.load_seed(it->second);
+        it = pending_seeds_.erase(it);
       }
       for (auto it = pops_after_.begin(); it != pops_after_.end() && it->first < delivered.sfc;) {
         for (unsigned i = 0; i < it->second; ++i) predictor.ploam_pop();
@@ -320,6 +441,7 @@ class OnuBench {
       FramePrediction prediction = predictor.frame(delivered);
       ++frames_predicted;
       stream.expect(prediction);
+      grants.expect(prediction);
       for (const PloamRx& message : prediction.ploams) {
         if (message.kept) expected_ploams_.push_back(message.window_words());
       }
@@ -368,6 +490,8 @@ class OnuBench {
   std::deque<XgemStreamBeat> beats_;
   uint64_t packets_waiting_ = 0;
   std::map<uint64_t, OnuConfig> pending_configs_;
+  std::map<uint64_t, uint32_t> pending_seeds_;
+  std::set<uint64_t> pending_releases_;
   std::map<uint64_t, unsigned> pops_after_;
   std::deque<std::array<uint32_t, 14>> read_ploams_;
   std::deque<std::array<uint32_t, 14>> expected_ploams_;

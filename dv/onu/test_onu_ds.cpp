@@ -24,6 +24,30 @@ void expect_at_least(Harness& h, const std::string& what, uint64_t seen, uint64_
                            std::to_string(least));
 }
 
+// Alloc-IDs of this ONU in random table entries: the broadcast Alloc-ID
+// with random_delay set, and one Alloc-ID held by two entries whose
+// random_delay flags differ, so the lowest index decides
+std::vector<uint32_t> random_alloc_table(Harness& h, OnuConfig& config, unsigned count) {
+  std::vector<uint32_t> ids{1023};
+  while (ids.size() < count) {
+    const uint32_t id = uint32_t(h.random_below((1u << 14) - 1));
+    if (std::find(ids.begin(), ids.end(), id) == ids.end()) ids.push_back(id);
+  }
+  std::vector<unsigned> free;
+  for (unsigned a = 0; a < config.allocs.size(); ++a) free.push_back(a);
+  auto place = [&](uint32_t id, bool random_delay) {
+    const size_t pick = size_t(h.random_below(free.size()));
+    AllocEntry& entry = config.allocs[free[pick]];
+    free.erase(free.begin() + long(pick));
+    entry.valid = true;
+    entry.alloc_id = id;
+    entry.random_delay = random_delay;
+  };
+  for (size_t i = 0; i < ids.size() && !free.empty(); ++i) place(ids[i], i == 0 || h.random_below(4) == 0);
+  if (!free.empty() && ids.size() > 1) place(ids[1], h.random_below(2));
+  return ids;
+}
+
 }  // namespace
 
 // Random frames with bit errors, header flips and uncorrectable codewords.
@@ -37,12 +61,19 @@ HBL_TEST(onu_ds_random) {
 
   const uint32_t onu_id = uint32_t(h.random_below(1023));
   const std::vector<uint32_t> port_ids = random_port_ids(h, 6);
-  bench.configure(bench.random_config(onu_id, port_ids), 0);
+  OnuConfig wanted = bench.random_config(onu_id, port_ids);
+  const std::vector<uint32_t> alloc_ids = random_alloc_table(h, wanted, std::min(4u, bench.alloc_ids));
+  wanted.fec_on = unsigned(h.random_below(16));
+  wanted.random_range = uint32_t(h.random_below(2001));
+  bench.configure(wanted, 0);
+  bench.load_seed(uint32_t(h.random()), 0);
+  bench.reject_grants();
   bench.next_sfc = h.random() & (kFieldMask >> 1);
 
   RandomOptions options;
   options.onu_id = onu_id;
   options.port_ids = port_ids;
+  options.alloc_ids = alloc_ids;
   options.random_padding = true;
   // a header with three flips ends the frame's delineation, so few are sent
   options.header_flip_rate = 0.005;
@@ -51,7 +82,9 @@ HBL_TEST(onu_ds_random) {
   bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
   bench.send_quiet();
   for (unsigned i = 0; i < frame_count; ++i) {
-    const XgtcFrame frame = build_frame(random_frame(rng, options));
+    XgtcFrameSpec spec = random_frame(rng, options);
+    bench.fit_bwmap(spec.bwmap);
+    const XgtcFrame frame = build_frame(spec);
     const unsigned heavy = h.random_below(6) == 0 ? 1 + unsigned(h.random_below(3)) : 0;
     bench.send(frame, bench.random_codewords(heavy));
   }
@@ -76,6 +109,12 @@ HBL_TEST(onu_ds_random) {
     expect_at_least(h, "HEC losses", totals.loss_hec, 1);
     expect_at_least(h, "corrected headers", totals.hdr_corrected, 1);
     expect_at_least(h, "kept PLOAM messages", totals.ploam_received, frame_count / 2);
+    expect_at_least(h, "checked grant descriptors", bench.grants.checked(), 5ull * frame_count);
+    expect_at_least(h, "corrected allocation structures", totals.alloc_corrected, 1);
+    expect_at_least(h, "failed allocation structures", totals.alloc_fail, 1);
+    expect_at_least(h, "chain orphans", totals.chain_orphan, 1);
+    expect_at_least(h, "delayed bursts", bench.predictor.bwmap_stats().delayed, 1);
+    expect_at_least(h, "chained allocations", bench.predictor.bwmap_stats().chained, 1);
   }
   bench.report("onu_ds_random");
 }

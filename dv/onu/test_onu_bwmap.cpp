@@ -1,0 +1,139 @@
+#include <algorithm>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "onu_bench.h"
+
+namespace {
+
+using namespace onu;
+
+void expect_equal(Harness& h, const std::string& what, uint64_t seen, uint64_t wanted) {
+  if (seen != wanted) {
+    h.fail("onu: stimulus gave " + std::to_string(seen) + " " + what + ", expected " + std::to_string(wanted));
+  }
+}
+
+// a start that reject_grants() turns into a rejection in both modes
+uint32_t random_start(Harness& h) { return uint32_t(h.random_below(h.xgspon() ? 30000 : 9720)); }
+
+// `count` bursts of `length` allocations of `alloc_id`, the first opening
+// with a random start and the rest chained
+std::vector<Allocation> bursts(Harness& h, uint32_t alloc_id, unsigned count, unsigned length) {
+  std::vector<Allocation> map;
+  for (unsigned b = 0; b < count; ++b) {
+    for (unsigned i = 0; i < length; ++i) {
+      Allocation a;
+      a.alloc_id = alloc_id;
+      a.dbru = h.random_below(2);
+      a.ploamu = i == 0 && h.random_below(4) == 0;
+      a.start_time = i == 0 ? random_start(h) : kStartTimeChain;
+      a.grant_size = uint32_t(h.random_below(600));
+      a.fwi = h.random_below(8) == 0;
+      a.profile = unsigned(h.random_below(4));
+      map.push_back(a);
+    }
+  }
+  return map;
+}
+
+}  // namespace
+
+// The allocation queue and the descriptor FIFO at their limits. A map with
+// max_allocs allocations of this ONU in up to max_grants bursts is taken
+// whole. With upstream disabled, so that nothing is taken or popped, a map
+// with more bursts than the FIFO holds loses the bursts past it, and a map
+// whose chains fill the queue loses whole bursts, one of them straddling the
+// last places, while a later short burst still fits. After upstream is
+// enabled again the held descriptors are taken and later maps are exact.
+HBL_TEST(onu_bwmap_max) {
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  const unsigned max_grants = h.max_grants();
+  const unsigned capacity = bench.config.alloc_queue;
+
+  OnuConfig wanted = bench.config;
+  wanted.onu_id = uint32_t(h.random_below(1023));
+  wanted.onu_id_valid = true;
+  const uint32_t plain = uint32_t(h.random_below(0x1FFF));
+  const uint32_t delayed = plain ^ 0x2000;
+  wanted.allocs[0] = {true, plain, false};
+  wanted.allocs[bench.alloc_ids - 1] = {true, delayed, true};
+  wanted.fec_on = unsigned(h.random_below(16));
+  wanted.random_range = uint32_t(h.random_below(2001));
+  bench.configure(wanted, 0);
+  bench.reject_grants();
+  bench.next_sfc = h.random() & (kFieldMask >> 1);
+  bench.keep_predictions = true;
+
+  bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
+  bench.send_quiet();
+
+  // max_allocs allocations in as many bursts as the FIFO holds, one of them
+  // with a length past 65,535
+  XgtcFrameSpec spec;
+  const unsigned full_bursts = std::min(max_grants, bench.max_allocs);
+  for (unsigned b = 0; b < full_bursts; ++b) {
+    const unsigned length = bench.max_allocs / full_bursts + (b < bench.max_allocs % full_bursts ? 1 : 0);
+    auto burst = bursts(h, b % 3 == 2 ? delayed : plain, 1, length);
+    spec.bwmap.insert(spec.bwmap.end(), burst.begin(), burst.end());
+  }
+  for (Allocation& a : spec.bwmap) {
+    if (&a - spec.bwmap.data() < 16) a.grant_size = 0xF000;
+  }
+  bench.fit_bwmap(spec.bwmap);
+  const TxFrame& full = bench.send(build_frame(spec));
+
+  // more bursts than the FIFO holds
+  spec = XgtcFrameSpec();
+  spec.bwmap = bursts(h, plain, max_grants + 3, 1);
+  const TxFrame& over_fifo = bench.send(build_frame(spec));
+
+  // chains of `length` that fill the queue to two places short, a burst
+  // that does not fit, one that fills it and one past it
+  unsigned length = 1;
+  while (capacity % length != 0 || capacity / length + 2 >= max_grants) ++length;
+  spec = XgtcFrameSpec();
+  spec.bwmap = bursts(h, plain, capacity / length - 1, length);
+  for (auto part : {bursts(h, delayed, 1, length - 2), bursts(h, plain, 1, length), bursts(h, delayed, 1, 2),
+                    bursts(h, plain, 1, 1)}) {
+    spec.bwmap.insert(spec.bwmap.end(), part.begin(), part.end());
+  }
+  const TxFrame& over_queue = bench.send(build_frame(spec));
+
+  // later maps, taken as they come
+  RandomOptions options;
+  options.onu_id = wanted.onu_id;
+  options.alloc_ids = {plain, delayed};
+  options.max_frames = 20;
+  options.header_flip_rate = 0;
+  std::mt19937_64 rng(h.random());
+  for (unsigned i = 0; i < 2; ++i) {
+    spec = random_frame(rng, options);
+    bench.fit_bwmap(spec.bwmap);
+    bench.send(build_frame(spec));
+  }
+  bench.send_quiet();
+
+  bench.start();
+  bench.run_to_middle(full);
+  bench.enable_upstream(false, over_fifo.spec.sfc);
+  bench.run_to_middle(over_fifo);
+  bench.enable_upstream(true, over_queue.spec.sfc);
+  h.run_line_cycles(2000);
+  bench.enable_upstream(false, over_queue.spec.sfc);
+  bench.run_to_middle(over_queue);
+  bench.enable_upstream(true, over_queue.spec.sfc + 1);
+  bench.run_past(bench.line.frames().back());
+  bench.finish();
+
+  const EventCounts& totals = bench.predictor.totals();
+  expect_equal(h, "bursts dropped at a full FIFO", totals.burst_dropped, 3);
+  expect_equal(h, "bursts dropped at a full queue", totals.allocs_dropped, 2);
+  if (bench.predictions.size() < 4 || bench.predictions[1].grants.size() != full_bursts ||
+      bench.predictions[2].grants.size() != max_grants ||
+      bench.predictions[3].grants.size() != capacity / length + 1) {
+    h.fail("onu: the model's descriptors of the three maps are not those the stimulus meant");
+  }
+  bench.report("onu_bwmap_max");
+}

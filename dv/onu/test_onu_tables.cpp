@@ -1,0 +1,166 @@
+#include <algorithm>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "onu_bench.h"
+
+namespace {
+
+using namespace onu;
+
+void expect_at_least(Harness& h, const std::string& what, uint64_t seen, uint64_t least) {
+  if (seen < least) {
+    h.fail("onu: stimulus gave " + std::to_string(seen) + " " + what + ", expected at least " + std::to_string(least));
+  }
+}
+
+// distinct values below `bound`, none in `taken`
+std::vector<uint32_t> distinct(Harness& h, unsigned count, uint32_t bound, std::set<uint32_t>& taken) {
+  std::vector<uint32_t> values;
+  while (values.size() < count) {
+    const uint32_t value = uint32_t(h.random_below(bound));
+    if (taken.insert(value).second) values.push_back(value);
+  }
+  return values;
+}
+
+}  // namespace
+
+// Table and register writes in the payload of a frame under traffic, each
+// taking effect from the next frame: Alloc-ID entries added, removed and
+// given random_delay, Port-ID entries added, removed and moved to OMCI while
+// the frame carries only ports whose entries stay, the ONU-ID changed,
+// unassigned and assigned again, and the FEC flags, the random-delay range
+// and the seed changed.
+HBL_TEST(onu_tables) {
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  std::mt19937_64 rng(h.random());
+  std::set<uint32_t> used_ports{kPortIdle};
+  std::set<uint32_t> used_allocs{0x3FFF};
+  const std::vector<uint32_t> steady = distinct(h, 2, 0xFFFF, used_ports);
+  const std::vector<uint32_t> moving = distinct(h, 2, 0xFFFF, used_ports);
+  const std::vector<uint32_t> allocs = distinct(h, 2, 0x3FFF, used_allocs);
+  if (bench.alloc_ids < 3) h.fatal("onu: onu_tables needs three Alloc-ID entries");
+  const unsigned last_alloc = bench.alloc_ids - 1;
+  const unsigned last_port = bench.ports - 1;
+
+  OnuConfig wanted = bench.config;
+  uint32_t onu_id = uint32_t(h.random_below(1023));
+  wanted.onu_id = onu_id;
+  wanted.onu_id_valid = true;
+  wanted.ports[0] = {true, steady[0], true};
+  wanted.ports[last_port] = {true, steady[1], false};
+  wanted.ports[1] = {true, moving[0], false};
+  wanted.allocs[0] = {true, allocs[0], false};
+  wanted.random_range = uint32_t(h.random_below(2001));
+  bench.configure(wanted, 0);
+  bench.reject_grants();
+  bench.next_sfc = h.random() & (kFieldMask >> 1);
+  bench.keep_predictions = true;
+
+  RandomOptions options;
+  options.max_frames = 60;
+  options.header_flip_rate = 0.01;
+  options.three_flips = false;
+
+  // frame k carries the ports of `ports[k]` and the Alloc-IDs of both
+  // entries, with a PLOAM message for each ONU-ID in `onus[k]`
+  const unsigned frame_count = 8;
+  const std::vector<std::vector<uint32_t>> ports = {
+      {steady[0], steady[1], moving[0], moving[1]}, {steady[0], steady[1]}, {steady[0], steady[1], moving[0], moving[1]},
+      {steady[0], moving[1]},                       {steady[0], steady[1], moving[0], moving[1]},
+      {steady[0], steady[1], moving[0], moving[1]}, {steady[0], steady[1], moving[0], moving[1]},
+      {steady[0], steady[1], moving[0], moving[1]}};
+  const uint32_t new_onu_id = (onu_id + 1 + uint32_t(h.random_below(1021))) % 1023;
+
+  bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
+  bench.send_quiet();
+  std::vector<const TxFrame*> sent;
+  for (unsigned k = 0; k < frame_count; ++k) {
+    options.port_ids = ports[k];
+    options.alloc_ids = {allocs[0], allocs[1], 1023};
+    options.onu_id = k < 4 ? onu_id : new_onu_id;
+    XgtcFrameSpec spec = random_frame(rng, options);
+    // ports outside the frame's set, drawn at random, go to a steady one
+    for (XgemSpec& xgem : spec.xgem) {
+      const uint32_t port = xgem.header.port_id;
+      const bool listed = std::find(ports[k].begin(), ports[k].end(), port) != ports[k].end();
+      if (!listed && used_ports.count(port) && port != kPortIdle) xgem.header.port_id = steady[0];
+    }
+    for (uint32_t id : {onu_id, new_onu_id}) spec.ploams.push_back(random_ploam(rng, id));
+    bench.fit_bwmap(spec.bwmap);
+    sent.push_back(&bench.send(build_frame(spec)));
+  }
+  bench.send_quiet();
+
+  bench.start();
+  auto between = [&](unsigned k) {
+    bench.run_to_middle(*sent[k]);
+    bench.drain_ploams();
+    return sent[k]->spec.sfc + 1;
+  };
+
+  // Alloc-IDs: one added with random_delay, the broadcast one added
+  uint64_t from = between(0);
+  wanted = bench.config;
+  wanted.allocs[last_alloc] = {true, allocs[1], true};
+  wanted.allocs[1] = {true, 1023, false};
+  bench.configure(wanted, from);
+
+  // frame 1 carries no moving port: one removed, one added as OMCI
+  from = between(1);
+  wanted = bench.config;
+  wanted.ports[1].valid = false;
+  wanted.ports[2] = {true, moving[1], true};
+  bench.configure(wanted, from);
+
+  // Alloc-ID entry 0 removed, the broadcast entry given random_delay, FEC
+  // flags, range and seed changed
+  from = between(2);
+  wanted = bench.config;
+  wanted.allocs[0].valid = false;
+  wanted.allocs[1].random_delay = true;
+  wanted.fec_on = 0xF ^ wanted.fec_on ^ unsigned(h.random_below(16));
+  wanted.random_range = uint32_t(h.random_below(2001));
+  bench.configure(wanted, from);
+  bench.load_seed(uint32_t(h.random()), from);
+
+  // frame 3 carries neither steady[1] nor moving[0], whose entries change
+  from = between(3);
+  wanted = bench.config;
+  wanted.ports[last_port] = {true, moving[0], false};
+  wanted.ports[1] = {true, steady[1], false};
+  wanted.onu_id = new_onu_id;
+  bench.configure(wanted, from);
+
+  // the ONU-ID unassigned, entry 0 back with random_delay
+  from = between(4);
+  wanted = bench.config;
+  wanted.onu_id_valid = false;
+  wanted.allocs[0] = {true, allocs[0], true};
+  bench.configure(wanted, from);
+
+  // range to 0 with random_delay entries, then the ONU-ID assigned again
+  from = between(5);
+  wanted = bench.config;
+  wanted.random_range = 0;
+  wanted.fec_on = unsigned(h.random_below(16));
+  bench.configure(wanted, from);
+  from = between(6);
+  wanted = bench.config;
+  wanted.onu_id_valid = true;
+  bench.configure(wanted, from);
+
+  for (unsigned k = 7; k < frame_count; ++k) between(k);
+  bench.run_past(bench.line.frames().back());
+  bench.finish();
+
+  const EventCounts& totals = bench.predictor.totals();
+  expect_at_least(h, "checked grant descriptors", bench.grants.checked(), 20);
+  expect_at_least(h, "delayed bursts", bench.predictor.bwmap_stats().delayed, 1);
+  expect_at_least(h, "delivered XGEM frames", totals.frame_delivered, 100);
+  expect_at_least(h, "kept PLOAM messages", totals.ploam_received, frame_count);
+  bench.report("onu_tables");
+}
