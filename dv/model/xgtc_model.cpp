@@ -912,6 +912,30 @@ Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuCo
   result.events.frame_ok = 1;
   result.events.hlend_corrected = hlend_flips ? 1 : 0;
 
+  // the bandwidth map's events; a structure with three flips is detected
+  bool open = false;
+  for (const Allocation& allocation : spec.bwmap) {
+    const unsigned flips = unsigned(__builtin_popcountll(allocation.flip));
+    if (flips > 3) throw std::invalid_argument("intended: more than three allocation flips");
+    if (flips == 3) {
+      ++result.events.alloc_fail;
+      open = false;
+      continue;
+    }
+    if (flips) ++result.events.alloc_corrected;
+    if (alloc_lookup(config, allocation.alloc_id) < 0) {
+      open = false;
+      continue;
+    }
+    ++result.events.alloc_matched;
+    if (allocation.fwi) ++result.events.fwi;
+    if (allocation.start_time != kStartTimeChain) {
+      open = true;
+    } else if (!open) {
+      ++result.events.chain_orphan;
+    }
+  }
+
   for (const PloamMessage& message : spec.ploams) {
     uint32_t onu_id = ploam_onu_id(message.data());
     if (onu_id == kOnuIdBroadcast || (config.onu_id_valid && onu_id == config.onu_id)) ++result.events.ploam_received;
