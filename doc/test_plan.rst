@@ -303,13 +303,28 @@ Framing sublayer
 ----------------
 
 The subsystem tests drive ``hbl_onu`` through the same C++ harness, built
-around the testbench ``dv/onu/tb_onu.sv`` under the build names
-``onu_xgspon_w64`` and ``onu_xgpon_w32``. The testbench ties the SDU source
-ports idle and asserts that the subsystem never requests them. The line
-carries XGTC frames built by the model's OLT side. The PHY model predicts
-what the PHY delivers, and the framing sublayer model (``OnuPredictor``)
-predicts the XGEM stream, the PLOAM receive FIFO, the counters and the
-interrupt status from that delivery.
+around the testbench ``dv/onu/tb_onu.sv`` under the build names ``onu_``
+followed by a build (``onu_xgspon_w64``, ``onu_range_min`` and so on). The
+line carries XGTC frames built by the model's OLT side. The PHY model
+predicts what the PHY delivers, and the framing sublayer model
+(``OnuPredictor``) predicts the XGEM stream, the PLOAM receive FIFO, the
+grant descriptors of the bandwidth map, the counters and the interrupt
+status from that delivery.
+
+The downstream tests keep the upstream side simple. They enable upstream
+with ``RESPONSE_TIME`` and ``EQ_DELAY`` at 0, the largest ``ISSUE_LEAD`` and
+one burst profile, and keep every burst of profile 0 in XGS-PON below start
+32,769 less the random-delay range. The PHY then rejects every grant (LATE,
+BAD_PROFILE or BAD_FRAME) a few cycles after taking it, the framer drops
+its list, and no SDU is requested. A map with at most ``max_grants`` bursts
+and at most ``max_allocs`` x (``max_eqd_frames`` + 2) allocations of this ONU
+therefore never meets a full descriptor FIFO or allocation queue, and the
+model checks that the stimulus keeps to this. With upstream disabled the
+PHY takes nothing, and the model keeps count of both until it is enabled
+again. The bandwidth-map part of the model was also compared offline with
+the independent model of the bandwidth map's unit testbench on random maps
+with chains, HEC errors, table hits, random delays, saturated lengths and
+both kinds of drop, and they agreed.
 
 Every subsystem test checks the following:
 
@@ -318,8 +333,13 @@ Every subsystem test checks the following:
   (``XgemStreamChecker``), and nothing else reaches it;
 * every PLOAM message that the model keeps is read over APB from the receive
   window in order, all 14 words of it, and no other message is read;
-* after a counter snapshot at the end, all 21 counters and ``IRQ_STATUS``
-  equal the model's.
+* every grant descriptor that the PHY takes inside ``hbl_onu`` (valid and
+  ready at one edge) equals the model's next one, tag and ``start_ref``
+  included, a descriptor does not change while it waits, and at the end no
+  predicted descriptor is left untaken;
+* after a counter snapshot at the end, the 21 downstream counters and
+  ``IRQ_STATUS`` equal the model's, ``GRANTS_REJECTED`` counts every
+  descriptor taken, and the other upstream counters are 0.
 
 The Port-ID table and the ONU-ID are written, and the receive FIFO is read,
 in the middle of a frame, so that the model applies them between the same
@@ -332,11 +352,41 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
    * - Test
      - Stimulus
    * - ``onu_ds_random_*``
-     - random frames (80 at each width, and 200 in the long run):
-       up to 40 allocation structures, 4 PLOAM messages and 200 XGEM frames
-       of up to 2,000 bytes, runs of 0- to 4-byte frames, nonzero padding,
-       headers with 1 to 3 flips, uncorrectable codewords in one frame of
-       six, and a bit-error rate of 10^-5; the FIFO is read in every frame
+     - random frames (80 at each of the four builds, 200 in the long run
+       and 12 at each range build): up to 40 allocation structures, 4 PLOAM
+       messages and 200 XGEM frames of up to 2,000 bytes, runs of 0- to
+       4-byte frames, nonzero padding, headers and structures with 1 to 3
+       flips, uncorrectable codewords in one frame of six, and a bit-error
+       rate of 10^-5; the FIFO is read in every frame. The Alloc-ID table
+       holds the broadcast Alloc-ID with ``random_delay`` and one Alloc-ID
+       in two entries with different ``random_delay`` flags, the FEC flags,
+       range and seed are random, and chains, orphans and delayed bursts
+       must occur
+   * - ``onu_bwmap_max_*``
+     - a map with ``max_allocs`` allocations of this ONU in ``max_grants``
+       bursts, some with lengths past 65,535, all taken; with upstream
+       disabled, a map with three bursts more than the FIFO holds (3
+       ``BURSTS_DROPPED``), and a map whose chains fill the queue to two
+       places short, then a burst that does not fit, one of two that fills
+       it and one past it (2 ``ALLOCS_DROPPED``); upstream enabled between
+       and after them, and random maps after that. Also at both range builds
+   * - ``onu_tables_*``
+     - writes in the payload of a frame under traffic that apply from the
+       next frame: Alloc-ID entries added (the broadcast one too), removed
+       and given ``random_delay``, Port-ID entries added, removed, moved
+       and marked OMCI while the frame carries none of their ports, the
+       ONU-ID changed, unassigned and assigned again, and the FEC flags,
+       range (0 included) and seed changed
+   * - ``onu_resets_*``
+     - an APB reset at a random word of a frame under traffic, after which
+       the configuration, the interrupt status and the traffic go on and an
+       access in the first cycle after the reset completes; then a line
+       reset in the payload of a frame whose map and PLOAM messages have
+       been taken, after which every register of the framing sublayer reads
+       its reset value (``RANDOM_SEED`` 1, counters and ``IRQ_STATUS`` 0,
+       the receive FIFO empty), an access in the first cycle after it
+       applies or ends with PSLVERR, and traffic after the new lock is
+       exact with the tag count and the delay generator restarted
    * - ``onu_ds_line_rate_*``
      - three frames of back-to-back XGEM frames of 0 to 4 payload bytes, all
        of enabled ports, none lost

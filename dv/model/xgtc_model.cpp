@@ -867,6 +867,7 @@ void GrantChecker::edge(bool valid, bool ready, const std::array<uint32_t, 4>& w
   BwmapGrant grant = BwmapGrant::unpack(words);
   seen_.push_back(grant);
   ++taken_;
+  ++taken_since_reset_;
   compare();
 }
 
@@ -888,6 +889,7 @@ void GrantChecker::line_reset() {
   seen_.clear();
   expected_.clear();
   checked_ = 0;
+  taken_since_reset_ = 0;
   offered_ = false;
 }
 

@@ -366,6 +366,7 @@ class GrantChecker {
   const std::vector<std::string>& errors() const { return errors_; }
   uint64_t checked() const { return checked_; }
   uint64_t taken() const { return taken_; }
+  uint64_t taken_since_reset() const { return taken_since_reset_; }
   size_t pending() const { return expected_.size(); }
 
  private:
@@ -376,6 +377,7 @@ class GrantChecker {
   std::deque<BwmapGrant> seen_;
   std::vector<std::string> errors_;
   uint64_t taken_ = 0;
+  uint64_t taken_since_reset_ = 0;
   uint64_t checked_ = 0;
   bool offered_ = false;
   std::array<uint32_t, 4> offer_{};

@@ -351,15 +351,22 @@ class OnuBench {
     check_irq();
   }
 
+  // The downstream counters as the model's. No grant is ever issued, so of
+  // the upstream counters only GRANTS_REJECTED moves, once for every
+  // descriptor taken.
   void check_counters() {
     write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
-    const auto expected = counter_registers(predictor.totals());
-    static const char* const names[21] = {
+    std::vector<uint64_t> expected;
+    for (uint64_t value : counter_registers(predictor.totals())) expected.push_back(value);
+    expected.push_back(grants.taken_since_reset());
+    expected.resize(HBL_XGTC_COUNTERS, 0);
+    static const char* const names[HBL_XGTC_COUNTERS] = {
         "FRAMES_ACCEPTED", "HLEND_CORRECTED", "HLEND_FAILS",    "ALLOC_CORRECTED",   "ALLOC_FAILS",
         "ALLOC_MATCHED",   "CHAIN_ORPHANS",   "FWI",            "BURSTS_DROPPED",    "ALLOCS_DROPPED",
         "PLOAM_RECEIVED",  "PLOAM_ERRORED",   "PLOAM_DROPPED",  "XGEM_DELIVERED",    "XGEM_ERRORED",
         "XGEM_IDLE",       "XGEM_OTHER_PORT", "XGEM_HDR_CORRECTED", "XGEM_LOSS_HEC", "XGEM_LOSS_ERRORED",
-        "XGEM_LOSS_PLI"};
+        "XGEM_LOSS_PLI",   "GRANTS_REJECTED", "PACKETS_BUILT",  "BURSTS_SENT",       "BURSTS_UNDERRUN",
+        "BURSTS_ABANDONED", "LENGTH_MISMATCHES", "BUDGET_CUTS", "PLOAM_SENT",        "PLOAM_DEFAULT_SENT"};
     for (unsigned i = 0; i < expected.size(); ++i) {
       const uint32_t value = read(xgtc_reg(HBL_XGTC_FRAMES_ACCEPTED_OFFSET + 4 * i));
       if (value != uint32_t(expected[i])) {
@@ -371,7 +378,8 @@ class OnuBench {
 
   void check_irq() {
     const uint32_t status = read(xgtc_reg(HBL_XGTC_IRQ_STATUS_OFFSET)) & HBL_XGTC_IRQ_MASK;
-    const uint32_t expected = irq_bits(predictor.totals());
+    const uint32_t expected = irq_bits(predictor.totals()) |
+                              uint32_t(grants.taken_since_reset() > 0) << HBL_XGTC_IRQ_GRANT_REJECTED_SHIFT;
     if (status != expected) h.fail("onu: IRQ_STATUS " + hex(status) + ", model " + hex(expected));
   }
 

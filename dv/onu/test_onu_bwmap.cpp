@@ -82,12 +82,14 @@ HBL_TEST(onu_bwmap_max) {
     if (&a - spec.bwmap.data() < 16) a.grant_size = 0xF000;
   }
   bench.fit_bwmap(spec.bwmap);
-  const TxFrame& full = bench.send(build_frame(spec));
+  bench.send(build_frame(spec));
+  const size_t full = bench.line.frames().size() - 1;
 
   // more bursts than the FIFO holds
   spec = XgtcFrameSpec();
   spec.bwmap = bursts(h, plain, max_grants + 3, 1);
-  const TxFrame& over_fifo = bench.send(build_frame(spec));
+  bench.send(build_frame(spec));
+  const size_t over_fifo = bench.line.frames().size() - 1;
 
   // chains of `length` that fill the queue to two places short, a burst
   // that does not fit, one that fills it and one past it
@@ -99,7 +101,8 @@ HBL_TEST(onu_bwmap_max) {
                     bursts(h, plain, 1, 1)}) {
     spec.bwmap.insert(spec.bwmap.end(), part.begin(), part.end());
   }
-  const TxFrame& over_queue = bench.send(build_frame(spec));
+  bench.send(build_frame(spec));
+  const size_t over_queue = bench.line.frames().size() - 1;
 
   // later maps, taken as they come
   RandomOptions options;
@@ -116,14 +119,15 @@ HBL_TEST(onu_bwmap_max) {
   bench.send_quiet();
 
   bench.start();
-  bench.run_to_middle(full);
-  bench.enable_upstream(false, over_fifo.spec.sfc);
-  bench.run_to_middle(over_fifo);
-  bench.enable_upstream(true, over_queue.spec.sfc);
+  const auto& frames = bench.line.frames();
+  bench.run_to_middle(frames[full]);
+  bench.enable_upstream(false, frames[over_fifo].spec.sfc);
+  bench.run_to_middle(frames[over_fifo]);
+  bench.enable_upstream(true, frames[over_queue].spec.sfc);
   h.run_line_cycles(2000);
-  bench.enable_upstream(false, over_queue.spec.sfc);
-  bench.run_to_middle(over_queue);
-  bench.enable_upstream(true, over_queue.spec.sfc + 1);
+  bench.enable_upstream(false, frames[over_queue].spec.sfc);
+  bench.run_to_middle(frames[over_queue]);
+  bench.enable_upstream(true, frames[over_queue].spec.sfc + 1);
   bench.run_past(bench.line.frames().back());
   bench.finish();
 

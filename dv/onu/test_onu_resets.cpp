@@ -92,23 +92,25 @@ HBL_TEST(onu_resets) {
     bench.fit_bwmap(spec.bwmap);
     const XgtcFrame frame = build_frame(spec);
     last_bytes = frame.bytes;
-    return &bench.send(frame);
+    bench.send(frame);
+    return bench.line.frames().size() - 1;
   };
 
   bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
   bench.send_quiet();
-  std::vector<const TxFrame*> before;
+  std::vector<size_t> before;
   for (unsigned k = 0; k < 3; ++k) before.push_back(traffic(true));
-  const TxFrame* cut = traffic(false);
+  const size_t cut = traffic(false);
   const std::vector<uint8_t> cut_bytes = last_bytes;
   for (unsigned k = 0; k < 4; ++k) traffic(true);
   bench.send_quiet();
   bench.start();
+  const auto& frames = bench.line.frames();
 
   // APB reset at a random word of frame 1's second half
-  bench.run_to_middle(*before[0]);
+  bench.run_to_middle(frames[before[0]]);
   bench.drain_ploams();
-  bench.run_to_middle(*before[1]);
+  bench.run_to_middle(frames[before[1]]);
   bench.drain_ploams();
   h.run_line_cycles(h.random_below(uint64_t(kFrameBits) / 2 / uint64_t(h.width())));
   const uint32_t irq_before = bench.read(xgtc_reg(HBL_XGTC_IRQ_STATUS_OFFSET));
@@ -122,7 +124,7 @@ HBL_TEST(onu_resets) {
   wait_access(h);
   if (h.apb_last_error()) h.fail("onu: the access in the first cycle after the APB reset ended with PSLVERR");
   bench.config.allocs[spare] = wanted.allocs[spare];
-  bench.configure(bench.config, before[2]->spec.sfc);
+  bench.configure(bench.config, frames[before[2]].spec.sfc);
   check_config(bench, bench.config, "after the APB reset");
   const uint32_t irq_after = bench.read(xgtc_reg(HBL_XGTC_IRQ_STATUS_OFFSET));
   if ((irq_after & irq_before) != irq_before) {
@@ -132,10 +134,10 @@ HBL_TEST(onu_resets) {
   // line reset in the payload of the frame with no XGEM frame, once its map
   // and PLOAM messages have been taken; its descriptors are those of a clean
   // delivery, and nothing else of it survives
-  bench.run_to_middle(*before[2]);
+  bench.run_to_middle(frames[before[2]]);
   bench.drain_ploams();
-  bench.run_to_middle(*cut);
-  bench.grants.expect(bench.predictor.frame(clean_delivery(cut_bytes, cut->spec.sfc)));
+  bench.run_to_middle(frames[cut]);
+  bench.grants.expect(bench.predictor.frame(clean_delivery(cut_bytes, frames[cut].spec.sfc)));
   const uint64_t taken_before = bench.grants.taken();
   const uint64_t delayed_before = bench.predictor.bwmap_stats().delayed;
 
@@ -174,14 +176,14 @@ HBL_TEST(onu_resets) {
   expect_reg(HBL_XGTC_PLOAM_RX_STATUS_OFFSET, 0, "PLOAM_RX_STATUS");
   expect_reg(HBL_XGTC_IRQ_STATUS_OFFSET, 0, "IRQ_STATUS");
   bench.write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
-  for (unsigned i = 0; i < 21; ++i) expect_reg(HBL_XGTC_FRAMES_ACCEPTED_OFFSET + 4 * i, 0, "counter " + std::to_string(i));
+  for (unsigned i = 0; i < HBL_XGTC_COUNTERS; ++i) expect_reg(HBL_XGTC_FRAMES_ACCEPTED_OFFSET + 4 * i, 0, "counter " + std::to_string(i));
 
   // the PHY is back at its reset values too
   const SyncConfig sync;
   bench.write(HBL_SYNC_CTRL_OFFSET, sync.to_register());
   bench.write(HBL_LOS_CTRL_OFFSET, sync.los_run & HBL_LOS_CTRL_LOS_RUN_MASK);
   bench.config.allocs[spare] = expected.allocs[spare];
-  setup(cut->spec.sfc + 1);
+  setup(frames[cut].spec.sfc + 1);
 
   bench.run_past(bench.line.frames().back());
   bench.finish();

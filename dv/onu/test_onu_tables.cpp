@@ -77,7 +77,7 @@ HBL_TEST(onu_tables) {
 
   bench.line.add_noise(uint64_t(h.width()) * 400 + h.random_below(64));
   bench.send_quiet();
-  std::vector<const TxFrame*> sent;
+  std::vector<size_t> sent;
   for (unsigned k = 0; k < frame_count; ++k) {
     options.port_ids = ports[k];
     options.alloc_ids = {allocs[0], allocs[1], 1023};
@@ -91,15 +91,17 @@ HBL_TEST(onu_tables) {
     }
     for (uint32_t id : {onu_id, new_onu_id}) spec.ploams.push_back(random_ploam(rng, id));
     bench.fit_bwmap(spec.bwmap);
-    sent.push_back(&bench.send(build_frame(spec)));
+    bench.send(build_frame(spec));
+    sent.push_back(bench.line.frames().size() - 1);
   }
   bench.send_quiet();
 
   bench.start();
   auto between = [&](unsigned k) {
-    bench.run_to_middle(*sent[k]);
+    const TxFrame& frame = bench.line.frames()[sent[k]];
+    bench.run_to_middle(frame);
     bench.drain_ploams();
-    return sent[k]->spec.sfc + 1;
+    return frame.spec.sfc + 1;
   };
 
   // Alloc-IDs: one added with random_delay, the broadcast one added
