@@ -173,13 +173,13 @@ class OnuBench {
   }
 
   // US_CTRL.enable. With it at 0 the PHY takes no descriptor and the framer
-  // pops no list, so the model holds them from frame `from_sfc` on. Enabling
-  // releases them, and the model takes them as released before that frame.
+  // pops no list, so the model holds them from frame `from_sfc` on. Either
+  // way every descriptor and list of the frames before is gone by then.
   void enable_upstream(bool enable, uint64_t from_sfc) {
     write(HBL_US_CTRL_OFFSET, enable ? HBL_US_CTRL_ENABLE_MASK : 0);
     OnuConfig wanted = config;
     wanted.grants_held = !enable;
-    if (enable) pending_releases_.insert(from_sfc);
+    pending_releases_.insert(from_sfc);
     configure(wanted, from_sfc);
   }
 

@@ -134,9 +134,10 @@ HBL_TEST(onu_bwmap_max) {
   const EventCounts& totals = bench.predictor.totals();
   expect_equal(h, "bursts dropped at a full FIFO", totals.burst_dropped, 3);
   expect_equal(h, "bursts dropped at a full queue", totals.allocs_dropped, 2);
-  if (bench.predictions.size() < 4 || bench.predictions[1].grants.size() != full_bursts ||
-      bench.predictions[2].grants.size() != max_grants ||
-      bench.predictions[3].grants.size() != capacity / length + 1) {
+  // the quiet frame that gives the lock is not delivered
+  const auto& p = bench.predictions;
+  if (p.size() < 3 || p[0].grants.size() != full_bursts || p[1].grants.size() != max_grants ||
+      p[2].grants.size() != capacity / length + 1) {
     h.fail("onu: the model's descriptors of the three maps are not those the stimulus meant");
   }
   bench.report("onu_bwmap_max");
