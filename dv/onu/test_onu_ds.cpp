@@ -53,7 +53,8 @@ std::vector<uint32_t> random_alloc_table(Harness& h, OnuConfig& config, unsigned
 // Random frames with bit errors, header flips and uncorrectable codewords.
 // Every XGEM frame of an enabled port arrives once and as the model
 // predicts, the PLOAM messages for the ONU are read from the FIFO after each
-// frame, and the counters and interrupt status match at the end.
+// frame, every grant descriptor that the PHY takes is the model's, and the
+// counters and interrupt status match at the end.
 HBL_TEST(onu_ds_random) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 200));
   OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
