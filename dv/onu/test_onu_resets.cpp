@@ -89,6 +89,10 @@ HBL_TEST(onu_resets) {
     XgtcFrameSpec spec = random_frame(rng, options);
     if (!payload) spec.xgem.clear();
     spec.ploams.push_back(random_ploam(rng, onu_id));
+    // starts within the XG-PON frame leave room for a delay
+    for (Allocation& a : spec.bwmap) {
+      if (!h.xgspon() && a.start_time != kStartTimeChain) a.start_time %= 9720;
+    }
     bench.fit_bwmap(spec.bwmap);
     const XgtcFrame frame = build_frame(spec);
     last_bytes = frame.bytes;
