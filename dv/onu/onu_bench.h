@@ -353,7 +353,7 @@ class OnuBench {
 
   // The downstream counters as the model's. No grant is ever issued, so of
   // the upstream counters only GRANTS_REJECTED moves, once for every
-  // descriptor taken.
+  // descriptor taken, and no T-CONT loses a burst.
   void check_counters() {
     write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
     std::vector<uint64_t> expected;
@@ -373,6 +373,10 @@ class OnuBench {
         h.fail(std::string("onu: counter ") + names[i] + " reads " + std::to_string(value) + ", model " +
                std::to_string(expected[i]));
       }
+    }
+    for (unsigned a = 0; a < alloc_ids; ++a) {
+      const uint32_t value = read(xgtc_reg(HBL_XGTC_TCONT_LOST_OFFSET(a)));
+      if (value != 0) h.fail("onu: TCONT_LOST" + std::to_string(a) + " reads " + std::to_string(value) + ", model 0");
     }
   }
 
