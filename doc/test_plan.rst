@@ -339,7 +339,8 @@ Every subsystem test checks the following:
   predicted descriptor is left untaken;
 * after a counter snapshot at the end, the 21 downstream counters and
   ``IRQ_STATUS`` equal the model's, ``GRANTS_REJECTED`` counts every
-  descriptor taken, and the other upstream counters are 0.
+  descriptor taken, and the other upstream counters and every
+  ``TCONT_LOST`` count are 0.
 
 The Port-ID table and the ONU-ID are written, and the receive FIFO is read,
 in the middle of a frame, so that the model applies them between the same
