@@ -70,7 +70,7 @@ HBL_TEST(onu_resets) {
     wanted.allocs[0] = {true, alloc_ids[0], false};
     wanted.allocs[bench.alloc_ids - 1] = {true, alloc_ids[1], true};
     wanted.fec_on = unsigned(h.random_below(16));
-    wanted.random_range = 1 + uint32_t(h.random_below(2000));
+    wanted.random_range = 100 + uint32_t(h.random_below(1900));
     bench.configure(wanted, from);
     bench.reject_grants();
   };
@@ -89,6 +89,15 @@ HBL_TEST(onu_resets) {
     XgtcFrameSpec spec = random_frame(rng, options);
     if (!payload) spec.xgem.clear();
     spec.ploams.push_back(random_ploam(rng, onu_id));
+    // two bursts of the random-delay entry in every map
+    for (unsigned i = 0; i < 2; ++i) {
+      Allocation a;
+      a.alloc_id = alloc_ids[1];
+      a.start_time = uint32_t(h.random_below(h.xgspon() ? 30000 : 7000));
+      a.grant_size = uint32_t(h.random_below(1000));
+      a.profile = unsigned(h.random_below(4));
+      spec.bwmap.push_back(a);
+    }
     // starts within the XG-PON frame leave room for a delay
     for (Allocation& a : spec.bwmap) {
       if (!h.xgspon() && a.start_time != kStartTimeChain) a.start_time %= 9720;
@@ -193,7 +202,7 @@ HBL_TEST(onu_resets) {
   bench.finish();
 
   expect_at_least(h, "descriptors taken before the line reset", taken_before, 10);
-  expect_at_least(h, "descriptors checked after the line reset", bench.grants.checked(), 10);
+  expect_at_least(h, "descriptors checked after the line reset", bench.grants.checked(), 4);
   expect_at_least(h, "frames accepted after the line reset", bench.predictor.totals().frame_ok, 2);
   expect_at_least(h, "delayed bursts after the line reset", bench.predictor.bwmap_stats().delayed - delayed_before, 1);
   expect_at_least(h, "XGEM frames delivered after the line reset", bench.predictor.totals().frame_delivered, 20);

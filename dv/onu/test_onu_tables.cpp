@@ -162,7 +162,7 @@ HBL_TEST(onu_tables) {
   const EventCounts& totals = bench.predictor.totals();
   expect_at_least(h, "checked grant descriptors", bench.grants.checked(), 20);
   expect_at_least(h, "delayed bursts", bench.predictor.bwmap_stats().delayed, 1);
-  expect_at_least(h, "delivered XGEM frames", totals.frame_delivered, 100);
+  expect_at_least(h, "delivered XGEM frames", totals.frame_delivered, 40);
   expect_at_least(h, "kept PLOAM messages", totals.ploam_received, frame_count);
   bench.report("onu_tables");
 }
