@@ -1,0 +1,789 @@
+#include "onu_us_env.h"
+
+#include <algorithm>
+#include <cinttypes>
+
+namespace onu {
+
+namespace {
+
+// word bits covering upstream bits lo..hi of a word whose bit W-1 is `base`
+uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
+  lo = std::max(lo, base);
+  hi = std::min(hi, base + int64_t(width) - 1);
+  if (lo > hi) return 0;
+  const unsigned count = unsigned(hi - lo + 1);
+  const unsigned shift = unsigned(base + int64_t(width) - 1 - hi);
+  const uint64_t ones = count == 64 ? ~uint64_t(0) : ((uint64_t(1) << count) - 1);
+  return ones << shift;
+}
+
+}  // namespace
+
+// bandwidth map rules
+
+void BwmapExpect::line_reset() {
+  state_ = 1;
+  tag_ = 0;
+  open_ = false;
+  for (Entry& entry : table_) entry = Entry();
+}
+
+int BwmapExpect::match(uint32_t alloc_id) const {
+  for (size_t i = 0; i < table_.size(); ++i) {
+    if (table_[i].valid && table_[i].alloc_id == alloc_id) return int(i);
+  }
+  return -1;
+}
+
+void BwmapExpect::map(uint64_t frame, uint64_t sfc, const std::vector<Allocation>& structures,
+                      std::deque<ExpectedBurst>& out) {
+  sfc_ = sfc;
+  bool chained = false;
+  for (const Allocation& structure : structures) {
+    const int index = structure.flip != 0 ? -1 : match(structure.alloc_id);
+    if (index < 0) {
+      close(out);
+      chained = false;
+      continue;
+    }
+    UsAllocation allocation;
+    allocation.tcont = unsigned(index);
+    allocation.dbru = structure.dbru;
+    allocation.ploamu = structure.ploamu;
+    allocation.grant_size = structure.grant_size;
+    if (structure.start_time != kStartTimeChain) {
+      close(out);
+      open_ = true;
+      burst_ = ExpectedBurst();
+      burst_.frame = frame;
+      burst_.start_time = structure.start_time;
+      burst_.random_delay = table_[size_t(index)].random_delay;
+      UsGrant& grant = burst_.grant;
+      grant.start_ref = true;
+      grant.sfc_low = unsigned(sfc & 0xFF);
+      grant.profile = structure.profile;
+      grant.fec_on = (fec_ >> structure.profile) & 1;
+      grant.seed = (((sfc & kFieldMask) << 7) | (structure.start_time & 0x7F)) & kSeedMask;
+      burst_.allocations.push_back(allocation);
+      chained = true;
+    } else if (chained && open_) {
+      burst_.allocations.push_back(allocation);
+    } else {
+      chained = false;
+    }
+  }
+  close(out);
+}
+
+void BwmapExpect::close(std::deque<ExpectedBurst>& out) {
+  if (!open_) return;
+  open_ = false;
+  UsGrant& grant = burst_.grant;
+  uint32_t delay = 0;
+  if (burst_.random_delay) {
+    const uint32_t feedback = ((state_ >> 31) ^ (state_ >> 21) ^ (state_ >> 1) ^ state_) & 1;
+    state_ = (state_ << 1) | feedback;
+    const uint64_t r = state_ & 0xFFFF;
+    const uint32_t room = burst_.start_time >= frame_words_ - 1 ? 0 : frame_words_ - 1 - burst_.start_time;
+    const uint64_t bound = std::min(range_, room);
+    delay = uint32_t((r * (bound + 1)) >> 16);
+  }
+  grant.start = burst_.start_time + delay;
+  grant.tag = tag_++ & 0xFF;
+  uint64_t length = 2;
+  if (burst_.allocations.front().ploamu) length += 12;
+  for (const UsAllocation& allocation : burst_.allocations) length += allocation.grant_size;
+  grant.length = unsigned(std::min<uint64_t>(length, 65535));
+  out.push_back(burst_);
+}
+
+// environment
+
+OnuUsEnv::OnuUsEnv(OnuBench& onu_bench, const SduSourceOptions& source_options)
+    : h(onu_bench.h),
+      bench(onu_bench),
+      expect(onu_bench.h.xgspon()),
+      source(source_options),
+      scheduler_(UsTiming(UsBuild())) {
+  build_.xgspon = h.xgspon();
+  build_.width = unsigned(h.width());
+  build_.max_grants = h.max_grants();
+  build_.max_eqd_frames = h.max_eqd_frames();
+  build_.profiles = h.profiles();
+  strobe_phase_ = unsigned(h.random_below(4));
+  scheduler_ = UsScheduler(UsTiming(build_, strobe_phase_));
+  config_.profile_count = build_.profiles;
+  if (source.options().width != build_.width) h.fatal("onu_us: SDU source options for W = " +
+                                                      std::to_string(source.options().width));
+
+  const uint32_t value = bench.read(xgtc_reg(HBL_XGTC_BUILD_OFFSET));
+  alloc_ids_ = HBL_FIELD_GET(value, HBL_XGTC_BUILD_ALLOC_IDS);
+  max_allocs_ = HBL_FIELD_GET(value, HBL_XGTC_BUILD_MAX_ALLOCS);
+  ploam_tx_depth_ = HBL_FIELD_GET(value, HBL_XGTC_BUILD_PLOAM_TX_DEPTH);
+  if (alloc_ids_ == 0 || max_allocs_ == 0) h.fatal("onu_us: BUILD reads " + hex(value));
+  expect.table().assign(alloc_ids_, BwmapExpect::Entry());
+
+  inner_rx_ = h.rx_source;
+  h.rx_source = [this](uint64_t cycle, uint64_t& data, bool& sd) { on_rx(cycle, data, sd); };
+  h.us_source = [this](uint64_t cycle, LineInputs& in) { on_inputs(cycle, in); };
+  h.on_line_outputs = [this](const LineOutputs& out) { on_outputs(out); };
+}
+
+OnuUsEnv::~OnuUsEnv() {
+  h.rx_source = inner_rx_;
+  h.us_source = nullptr;
+  h.on_line_outputs = nullptr;
+}
+
+void OnuUsEnv::fail(const std::string& what) const {
+  if (++faults_ <= 40) h.fail("onu_us: " + what);
+}
+
+// configuration
+
+void OnuUsEnv::set_alloc_entry(unsigned index, uint32_t alloc_id, bool random_delay, bool valid) {
+  if (index >= alloc_ids_) h.fatal("onu_us: Alloc-ID entry " + std::to_string(index));
+  bench.write(xgtc_reg(HBL_XGTC_ALLOC_ENTRY_OFFSET(index)),
+              HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_ALLOC_ID, alloc_id) |
+                  HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_RANDOM_DELAY, random_delay) |
+                  HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_VALID, valid));
+  BwmapExpect::Entry& entry = expect.table()[index];
+  entry.valid = valid;
+  entry.alloc_id = alloc_id & HBL_XGTC_ALLOC_ENTRY_ALLOC_ID_MASK;
+  entry.random_delay = random_delay;
+}
+
+// both banks end up holding the profiles, as no grant is outstanding
+void OnuUsEnv::set_profiles(const std::vector<UsProfile>& profiles) {
+  for (int round = 0; round < 2; ++round) {
+    for (unsigned p = 0; p < build_.profiles && p < profiles.size(); ++p) {
+      const uint32_t base = HBL_PROFILE_OFFSET(p);
+      bench.write(base + 0, uint32_t(profiles[p].preamble >> 32));
+      bench.write(base + 4, uint32_t(profiles[p].preamble));
+      bench.write(base + 8, profiles[p].repeats & HBL_PROFILE_REPEATS_MASK);
+      bench.write(base + 12, uint32_t(profiles[p].delimiter >> 32));
+      bench.write(base + 16, uint32_t(profiles[p].delimiter));
+    }
+    bench.write(HBL_PROFILE_BANK_OFFSET, HBL_PROFILE_BANK_COMMIT_MASK);
+  }
+  for (unsigned p = 0; p < build_.profiles && p < profiles.size(); ++p) config_.profiles[p] = profiles[p];
+}
+
+void OnuUsEnv::set_fec(unsigned mask) {
+  bench.write(xgtc_reg(HBL_XGTC_FEC_CTRL_OFFSET), mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK);
+  expect.set_fec(mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK);
+}
+
+void OnuUsEnv::set_random_range(uint32_t range) {
+  bench.write(xgtc_reg(HBL_XGTC_RANDOM_DELAY_OFFSET), range & HBL_XGTC_RANDOM_DELAY_RANGE_MASK);
+  expect.set_random_range(range);
+}
+
+void OnuUsEnv::set_random_seed(uint32_t seed) {
+  bench.write(xgtc_reg(HBL_XGTC_RANDOM_SEED_OFFSET), seed);
+  expect.set_random_seed(seed);
+}
+
+void OnuUsEnv::set_timing(uint32_t response, uint32_t eq_delay) {
+  bench.write(HBL_RESPONSE_TIME_OFFSET, response);
+  bench.write(HBL_EQ_DELAY_OFFSET, eq_delay);
+  response_ = us_response_stored(response);
+  eq_delay_ = us_eq_delay_stored(build_, eq_delay);
+}
+
+void OnuUsEnv::set_laser(unsigned lead, unsigned lag) {
+  const uint32_t value = (HBL_FIELD_SET(HBL_LASER_CTRL_LEAD, lead) & HBL_LASER_CTRL_LEAD_MASK) |
+                         (HBL_FIELD_SET(HBL_LASER_CTRL_LAG, lag) & HBL_LASER_CTRL_LAG_MASK);
+  bench.write(HBL_LASER_CTRL_OFFSET, value);
+  config_.lead = HBL_FIELD_GET(value, HBL_LASER_CTRL_LEAD);
+  config_.lag = HBL_FIELD_GET(value, HBL_LASER_CTRL_LAG);
+}
+
+void OnuUsEnv::set_issue_lead(uint32_t value) {
+  bench.write(HBL_ISSUE_LEAD_OFFSET, value);
+  config_.issue_lead = us_issue_lead_stored(value);
+}
+
+void OnuUsEnv::set_ind(uint32_t value) {
+  bench.write(xgtc_reg(HBL_XGTC_IND_OFFSET), value);
+  ind_ = value & (HBL_XGTC_IND_DYING_GASP_MASK | HBL_XGTC_IND_RESERVED_MASK);
+}
+
+void OnuUsEnv::enable() {
+  bench.write(HBL_US_CTRL_OFFSET, HBL_US_CTRL_ENABLE_MASK);
+  config_.enable = true;
+}
+
+void OnuUsEnv::ploam_send(const PloamMessage& message) {
+  for (unsigned k = 0; k < kPloamWords; ++k) {
+    const uint32_t word = uint32_t(message[4 * k]) << 24 | uint32_t(message[4 * k + 1]) << 16 |
+                          uint32_t(message[4 * k + 2]) << 8 | message[4 * k + 3];
+    bench.write(xgtc_reg(HBL_XGTC_PLOAM_TX_DATA_OFFSET(k)), word);
+  }
+  bench.write(xgtc_reg(HBL_XGTC_PLOAM_TX_CTRL_OFFSET), HBL_XGTC_PLOAM_TX_CTRL_SEND_MASK);
+  if (ploam_fifo_.size() < ploam_tx_depth_) ploam_fifo_.push_back(message);
+}
+
+void OnuUsEnv::ploam_default(const PloamMessage& message) {
+  for (unsigned k = 0; k < kPloamWords; ++k) {
+    const uint32_t word = uint32_t(message[4 * k]) << 24 | uint32_t(message[4 * k + 1]) << 16 |
+                          uint32_t(message[4 * k + 2]) << 8 | message[4 * k + 3];
+    bench.write(xgtc_reg(HBL_XGTC_PLOAM_TX_DATA_OFFSET(k)), word);
+  }
+  bench.write(xgtc_reg(HBL_XGTC_PLOAM_TX_CTRL_OFFSET), HBL_XGTC_PLOAM_TX_CTRL_DEFAULT_MASK);
+  ploam_default_ = message;
+}
+
+// stimulus
+
+const TxFrame& OnuUsEnv::send_map(const std::vector<Allocation>& map) {
+  XgtcFrameSpec spec;
+  spec.bwmap = map;
+  const uint64_t index = bench.line.frames().size();
+  const TxFrame& sent = bench.send(build_frame(spec));
+  expect.map(index, sent.spec.sfc, map, expected_);
+  return sent;
+}
+
+void OnuUsEnv::start() {
+  started_ = true;
+  bench.start();
+}
+
+void OnuUsEnv::run_out(uint64_t extra_cycles) {
+  bench.run_past(bench.line.frames().back(), extra_cycles);
+  const uint64_t limit = h.line_cycle() + 4 * kFrameBits / build_.width;
+  while ((!pending_.empty() || !bursts_.empty()) && h.line_cycle() < limit) h.run_line_cycles(256);
+}
+
+uint64_t OnuUsEnv::psync_edge(uint64_t frame) const {
+  return frame < arrivals_.size() ? arrivals_[frame].psync_edge : UINT64_MAX;
+}
+
+// frame arrivals, from the line's layout: no slips and no drops
+void OnuUsEnv::compute_arrivals() {
+  const auto& frames = bench.line.frames();
+  const unsigned width = build_.width;
+  while (arrivals_.size() < frames.size()) {
+    const TxFrame& frame = frames[arrivals_.size()];
+    Arrival arrival;
+    arrival.psync_edge = uint64_t(start_cycle_) + bench.serdes.word_of(frame.line_bit);
+    arrival.arrival = int64_t(arrival.psync_edge) * width + bench.serdes.offset_of(frame.line_bit);
+    arrival.sfc = frame.spec.sfc;
+    // confirm count 1: the first frame is the candidate, the ones after it in sync
+    arrival.in_sync = !arrivals_.empty();
+    arrivals_.push_back(arrival);
+  }
+}
+
+void OnuUsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
+  if (start_cycle_ < 0 && bench.serdes.started() && bench.serdes.words_since_start() == 0) {
+    start_cycle_ = int64_t(cycle);
+  }
+  if (start_cycle_ >= 0) compute_arrivals();
+  inner_rx_(cycle, data, sd);
+}
+
+UsFrameTable OnuUsEnv::table_at(uint64_t edge) const {
+  UsFrameTable table(build_.table_frames());
+  for (const Arrival& arrival : arrivals_) {
+    if (!arrival.in_sync || arrival.psync_edge >= edge) continue;
+    UsFrameTiming timing;
+    timing.sfc = arrival.sfc;
+    timing.psync_edge = arrival.psync_edge;
+    timing.arrival = arrival.arrival;
+    timing.response = response_;
+    timing.eq_delay = eq_delay_;
+    table.add(timing);
+  }
+  return table;
+}
+
+void OnuUsEnv::on_inputs(uint64_t cycle, LineInputs& in) {
+  in.tx_strobe = !build_.xgspon && (cycle & 3) == strobe_phase_;
+  in.dying_gasp = false;
+  if (h.line_reset()) {
+    in.sdu_req_ready = false;
+    in.s_sdu_tvalid = false;
+    return;
+  }
+  in.sdu_req_ready = source.request_ready(cycle);
+  const SduBeat beat = source.beat(cycle);
+  const unsigned lanes = build_.lanes();
+  in.s_sdu_tvalid = beat.valid;
+  in.s_sdu_tdata = {};
+  for (unsigned j = 0; j < lanes; ++j) in.s_sdu_tdata[lanes - 1 - j] = beat.words[j];
+  in.s_sdu_tkeep = beat.keep;
+  in.s_sdu_tlast = beat.last;
+  in.s_sdu_tuser[0] = uint32_t(beat.tuser);
+  in.s_sdu_tuser[1] = uint32_t(beat.tuser >> 32);
+}
+
+// descriptors
+
+void OnuUsEnv::take_descriptor(const LineOutputs& out) {
+  const OnuLink& link = out.link;
+  if (!(link.grant_valid && link.grant_ready)) return;
+  const UsGrant seen = UsGrant::unpack(link.grant);
+  ++stats_.descriptors;
+  if (expected_.empty()) {
+    fail("descriptor " + seen.text() + " taken at edge " + std::to_string(out.cycle) + " with none expected");
+    return;
+  }
+  Pending pending;
+  pending.burst = expected_.front();
+  expected_.pop_front();
+  pending.accepted = out.cycle;
+  const UsGrant& want = pending.burst.grant;
+  if (seen.pack() != want.pack()) {
+    fail("descriptor " + seen.text() + " at edge " + std::to_string(out.cycle) + ", expected " + want.text() +
+         (pending.burst.random_delay ? " (random delay)" : ""));
+  }
+  pending_.push_back(pending);
+}
+
+// verdicts: the check edge skips edges with an outcome on the port
+void OnuUsEnv::advance_head(const LineOutputs& out) {
+  if (pending_.empty()) return;
+  Pending& head = pending_.front();
+  const uint64_t edge = out.cycle;
+  const bool outcome = out.link.rsp_valid && !us_is_verdict(UsResponse::unpack(out.link.rsp).status);
+  if (!head.checked) {
+    int64_t base = int64_t(head.accepted) + kCheckLatency;
+    if (last_verdict_edge_ >= 0) base = std::max(base, last_verdict_edge_ + 1);
+    if (int64_t(edge) < base || outcome) return;
+    head.verdict = scheduler_.check_at(head.burst.grant, edge, table_at(edge), config_);
+    head.checked = true;
+    head.edge_known = head.verdict.status != UsStatus::kIssued;
+  }
+  if (head.edge_known || outcome) return;
+  if (scheduler_.can_issue(head.verdict, edge)) {
+    head.edge_known = true;
+    head.verdict.edge = edge;
+  } else if (scheduler_.past_deadline(head.verdict, edge)) {
+    head.edge_known = true;
+    head.verdict.edge = edge;
+    head.verdict.status = UsStatus::kLate;
+  }
+}
+
+void OnuUsEnv::handle_response(const LineOutputs& out) {
+  const UsResponse response = UsResponse::unpack(out.link.rsp);
+  const uint64_t edge = out.cycle;
+  if (us_is_verdict(response.status)) {
+    if (pending_.empty()) {
+      fail(std::string("verdict ") + us_status_name(response.status) + " at edge " + std::to_string(edge) +
+           " with no descriptor waiting");
+      return;
+    }
+    Pending& head = pending_.front();
+    if (!head.checked) {
+      fail("verdict for " + head.burst.grant.text() + " before its check edge");
+      head.verdict = scheduler_.check_at(head.burst.grant, edge, table_at(edge), config_);
+      head.edge_known = true;
+      head.verdict.edge = edge;
+    }
+    const UsVerdict& expected = head.verdict;
+    std::string faults;
+    if (response.tag != head.burst.grant.tag) faults += " tag " + std::to_string(response.tag);
+    if (response.status != expected.status) faults += std::string(" status ") + us_status_name(response.status);
+    if (!head.edge_known) {
+      faults += " before the issue conditions hold";
+    } else if (edge != expected.edge) {
+      faults += " at edge " + std::to_string(edge);
+    }
+    if (response.length_mismatch) faults += " length_mismatch 1";
+    if (!faults.empty()) {
+      fail("verdict for " + head.burst.grant.text() + ":" + faults + "; expected " +
+           us_status_name(expected.status) + " at edge " + std::to_string(expected.edge) + " (check edge " +
+           std::to_string(expected.check_edge) + ", u0 " + std::to_string(expected.plan.u0) + ", I " +
+           std::to_string(expected.issue_bit) + ")");
+    }
+    scheduler_.commit(expected);
+    last_verdict_edge_ = int64_t(edge);
+    if (expected.status == UsStatus::kIssued) {
+      ++stats_.issued;
+      Burst burst;
+      burst.ordinal = issued_++;
+      burst.expected = head.burst;
+      burst.verdict = expected;
+      const uint64_t bytes = (expected.plan.bits + 7) / 8;
+      burst.seen.append_bytes(std::vector<uint8_t>(bytes, 0).data(), bytes);
+      burst.window_end_edge = uint64_t(scheduler_.window_end(expected.plan));
+      const int64_t frame_start = expected.plan.u0 + int64_t(expected.plan.header_bits()) -
+                                  int64_t(kUsWordBits) * expected.plan.grant.start;
+      if (expected.plan.u0 < frame_start) ++stats_.start_ref_before_frame;
+      for (unsigned k = 0; k < head.burst.allocations.size(); ++k) {
+        const UsAllocation& allocation = head.burst.allocations[k];
+        requests_.push_back({burst.ordinal, k, allocation.tcont, xgem_budget(allocation)});
+      }
+      bursts_.push_back(std::move(burst));
+    } else {
+      ++stats_.rejected;
+    }
+    pending_.pop_front();
+    return;
+  }
+
+  scheduler_.note_outcome();
+  Burst* found = nullptr;
+  for (Burst& candidate : bursts_) {
+    if (!candidate.outcome_seen) {
+      found = &candidate;
+      break;
+    }
+  }
+  if (!found) {
+    fail(std::string("outcome ") + us_status_name(response.status) + " at edge " + std::to_string(edge) +
+         " with no issued burst waiting for one");
+    return;
+  }
+  found->outcome_seen = true;
+  found->outcome = response.status;
+  found->length_mismatch = response.length_mismatch;
+  if (response.tag != found->verdict.plan.grant.tag) {
+    fail("outcome tag " + std::to_string(response.tag) + " for " + found->verdict.plan.grant.text());
+  }
+  if (!found->window_done || edge <= found->window_end_edge || !found->packet_done || edge <= found->tlast_edge) {
+    fail(std::string("outcome ") + us_status_name(response.status) + " for " + found->verdict.plan.grant.text() +
+         " at edge " + std::to_string(edge) + " before its window and its packet ended");
+  }
+}
+
+// SDU requests: one per allocation of each issued burst, in order
+
+void OnuUsEnv::take_request(const LineOutputs& out) {
+  const OnuLink& link = out.link;
+  if (out.inputs.s_sdu_tvalid && link.s_sdu_tready) source.taken(out.cycle);
+  if (!(link.sdu_req_valid && out.inputs.sdu_req_ready)) return;
+  const unsigned tcont = (link.sdu_req >> 18) & 0x1F;
+  const uint32_t budget = link.sdu_req & 0x3FFFF;
+  ++stats_.requests;
+  source.request(out.cycle, tcont, budget);
+  const size_t answer = source.answers().size() - 1;
+  if (requests_.empty()) {
+    fail("SDU request T-CONT " + std::to_string(tcont) + " budget " + std::to_string(budget) + " at edge " +
+         std::to_string(out.cycle) + " with no allocation of an issued burst waiting");
+    return;
+  }
+  const Request want = requests_.front();
+  requests_.pop_front();
+  if (tcont != want.tcont || budget != want.budget) {
+    fail("SDU request T-CONT " + std::to_string(tcont) + " budget " + std::to_string(budget) + " at edge " +
+         std::to_string(out.cycle) + ", expected T-CONT " + std::to_string(want.tcont) + " budget " +
+         std::to_string(want.budget));
+  }
+  Burst* burst = find_burst(want.ordinal);
+  if (burst) {
+    if (burst->answers.size() != want.allocation) fail("SDU requests out of allocation order");
+    burst->answers.push_back(answer);
+  }
+}
+
+OnuUsEnv::Burst* OnuUsEnv::find_burst(uint64_t ordinal) {
+  for (Burst& burst : bursts_) {
+    if (burst.ordinal == ordinal) return &burst;
+  }
+  return nullptr;
+}
+
+void OnuUsEnv::take_payload(const LineOutputs& out) {
+  const OnuLink& link = out.link;
+  if (!(link.us_tvalid && link.us_tready)) return;
+  Burst* burst = nullptr;
+  for (Burst& candidate : bursts_) {
+    if (!candidate.packet_done) {
+      burst = &candidate;
+      break;
+    }
+  }
+  if (!burst) {
+    fail("payload beat taken at edge " + std::to_string(out.cycle) + " with no issued packet outstanding");
+    return;
+  }
+  const unsigned lanes = build_.lanes();
+  for (unsigned j = 0; j < lanes; ++j) {
+    if ((link.us_tkeep >> (lanes - 1 - j)) & 1) burst->packet.push_back({link.us_tdata[lanes - 1 - j], out.cycle});
+  }
+  const unsigned keep = link.us_tkeep & ((1u << lanes) - 1);
+  if (keep != 0 && ((keep + (1u << (lanes - __builtin_popcount(keep)))) & ((1u << lanes) - 1)) != 0) {
+    fail("payload TKEEP " + hex(keep) + " at edge " + std::to_string(out.cycle) + " keeps no leading lanes");
+  }
+  if (link.us_tlast) {
+    burst->packet_done = true;
+    burst->tlast_edge = out.cycle;
+  }
+}
+
+// line bits
+
+void OnuUsEnv::check_transmit(const LineOutputs& out) {
+  const UsTiming& timing = scheduler_.timing();
+  if (!timing.takes_word(int64_t(out.cycle))) return;
+  const unsigned width = build_.width;
+  const int64_t base = timing.tau(int64_t(out.cycle));
+  const int64_t top = base + int64_t(width) - 1;
+  uint64_t en_expected = 0;
+  uint64_t data_allowed = 0;
+  for (Burst& burst : bursts_) {
+    if (burst.window_done) continue;
+    const UsBurstPlan& plan = burst.verdict.plan;
+    if (plan.window_first() > top) break;
+    if (plan.window_last() < base) continue;
+    const uint64_t en_mask = span_mask(base, width, plan.window_first(), plan.window_last());
+    const uint64_t data_mask = span_mask(base, width, plan.u0, plan.u1);
+    en_expected |= en_mask;
+    data_allowed |= data_mask;
+    if (data_mask) {
+      const int64_t lo = std::max(base, plan.u0);
+      const int64_t hi = std::min(top, plan.u1);
+      const unsigned count = unsigned(hi - lo + 1);
+      const uint64_t value = out.tx_data >> unsigned(top - hi);
+      burst.seen.overwrite(uint64_t(lo - plan.u0), count == 64 ? value : value & ((uint64_t(1) << count) - 1),
+                           count);
+    }
+    if ((out.tx_en ^ en_expected) & en_mask) burst.en_faults = true;
+  }
+  if (out.tx_en != en_expected || (out.tx_data & ~data_allowed) != 0) {
+    if (++tx_faults_ <= 10) {
+      fail("transmit word at edge " + std::to_string(out.cycle) + " (upstream bits " + std::to_string(base) + " to " +
+           std::to_string(top) + "): tx_en " + hex(out.tx_en) + " expected " + hex(en_expected) + ", tx_data " +
+           hex(out.tx_data) + " outside the burst bits " + hex(out.tx_data & ~data_allowed));
+    }
+  }
+}
+
+// SDUs that the OLT must rebuild from a burst, as its receiver joins
+// fragments: a lost burst drops every SDU begun
+void OnuUsEnv::expect_sdus(const Burst& burst, bool sent) {
+  if (!sent) {
+    for (unsigned t = 0; t < kTconts; ++t) sdus_open_valid_[t] = false;
+    return;
+  }
+  for (size_t index : burst.answers) {
+    const SduAnswer& answer = source.answers()[index];
+    for (const SduFragment& fragment : answer.fragments) {
+      const unsigned t = answer.tcont % kTconts;
+      if (!sdus_open_valid_[t]) {
+        sdus_open_[t] = ReceivedSdu();
+        sdus_open_[t].port_id = fragment.port_id;
+        sdus_open_valid_[t] = true;
+      }
+      std::vector<uint8_t> bytes = fragment.bytes;
+      bytes.resize(fragment.length, 0);
+      sdus_open_[t].bytes.insert(sdus_open_[t].bytes.end(), bytes.begin(), bytes.end());
+      if (fragment.sdu_end) {
+        sdus_expected_[t].push_back(sdus_open_[t]);
+        sdus_open_valid_[t] = false;
+      }
+    }
+  }
+}
+
+void OnuUsEnv::finalize(Burst& burst) {
+  burst.finalized = true;
+  const UsBurstPlan& plan = burst.verdict.plan;
+  const UsGrant& grant = plan.grant;
+  const std::vector<UsAllocation>& allocations = burst.expected.allocations;
+  ++stats_.bursts_checked;
+  stats_.allocations += allocations.size();
+
+  // the packet against the packet predictor
+  if (burst.answers.size() != allocations.size()) {
+    fail(std::to_string(burst.answers.size()) + " SDU requests for " + grant.text() + " of " +
+         std::to_string(allocations.size()) + " allocations");
+  }
+  UsPacketInputs inputs;
+  inputs.allocations = allocations;
+  for (size_t k = 0; k < allocations.size(); ++k) {
+    inputs.answers.push_back(k < burst.answers.size() ? &source.answers()[burst.answers[k]] : nullptr);
+  }
+  inputs.onu_id = bench.config.onu_id;
+  inputs.onu_id_valid = bench.config.onu_id_valid;
+  inputs.ind = ind_;
+  inputs.ploam_fifo = &ploam_fifo_;
+  inputs.default_ploam = ploam_default_;
+  bool predicted = burst.answers.size() == allocations.size();
+  UsPacketPrediction prediction;
+  if (predicted) {
+    prediction = predict_packet(inputs);
+    if (prediction.ploam_from_fifo) {
+      ++stats_.ploams_fifo;
+      if (!ploam_fifo_.empty()) ploam_fifo_.pop_front();
+    }
+    if (prediction.ploam_default) ++stats_.ploams_default;
+    if (prediction.words.size() != grant.length) {
+      fail("packet predictor gave " + std::to_string(prediction.words.size()) + " words for " + grant.text());
+    }
+  }
+  for (const UsAllocation& allocation : allocations) stats_.dbrus += dbru_sent(allocation);
+  if (burst.packet.size() != grant.length) {
+    fail("packet of " + std::to_string(burst.packet.size()) + " words for " + grant.text());
+  }
+  if (predicted) {
+    const size_t count = std::min(burst.packet.size(), prediction.words.size());
+    for (size_t i = 0; i < count; ++i) {
+      if (burst.packet[i].value != prediction.words[i]) {
+        fail("packet word " + std::to_string(i) + " of " + grant.text() + " is " + hex(burst.packet[i].value) +
+             ", expected " + hex(prediction.words[i]));
+        break;
+      }
+    }
+  }
+
+  // the line bits against the burst built from the packet taken
+  const UsPayloadResult payload = us_evaluate_payload(scheduler_.timing(), plan, burst.packet);
+  if (burst.outcome != payload.outcome) {
+    fail(std::string("outcome ") + us_status_name(burst.outcome) + " for " + grant.text() + ", expected " +
+         us_status_name(payload.outcome) + " (first zeroed word " + std::to_string(payload.first_zeroed) + ")");
+  }
+  if (burst.length_mismatch != (burst.packet.size() != grant.length)) {
+    fail("length_mismatch " + std::to_string(burst.length_mismatch) + " for a packet of " +
+         std::to_string(burst.packet.size()) + " words");
+  }
+  if (payload.outcome == UsStatus::kUnderrun) {
+    ++stats_.underrun;
+    if (!underrun_allowed_) {
+      fail("UNDERRUN of " + grant.text() + ": word " + std::to_string(payload.first_zeroed) + " not in time by edge " +
+           std::to_string(payload.latest_in_time_edge) + " (issued at edge " + std::to_string(burst.verdict.edge) +
+           ")");
+    }
+  }
+  if (burst.outcome == UsStatus::kSent) ++stats_.sent;
+  if (burst.outcome == UsStatus::kAbandoned) ++stats_.abandoned;
+
+  const BitString expected = us_burst_bitstring(plan, payload.sent);
+  uint64_t first_bad = UINT64_MAX;
+  for (uint64_t bit = 0; bit < plan.bits && first_bad == UINT64_MAX; bit += 64) {
+    const unsigned count = unsigned(std::min<uint64_t>(64, plan.bits - bit));
+    if (expected.bits(bit, count) == burst.seen.bits(bit, count)) continue;
+    for (unsigned i = 0; i < count; ++i) {
+      if (expected.bit(bit + i) != burst.seen.bit(bit + i)) {
+        first_bad = bit + i;
+        break;
+      }
+    }
+  }
+  if (first_bad != UINT64_MAX) {
+    fail("tx_data of " + grant.text() + " differs from burst bit " + std::to_string(first_bad) + " (" +
+         (first_bad < plan.header_bits() ? "preamble or delimiter" : "payload or parity") + ", u0 " +
+         std::to_string(plan.u0) + ", " + std::to_string(plan.bits) + " bits)");
+  }
+  if (first_bad == UINT64_MAX && !burst.en_faults) ++stats_.bursts_exact;
+
+  // the OLT's view of a sent burst
+  const bool sent = burst.outcome == UsStatus::kSent && payload.outcome == UsStatus::kSent;
+  if (sent) {
+    const UsBurstRecord record = olt.burst(burst.seen, grant, plan.profile, allocations);
+    ++stats_.bursts_received;
+    for (const std::string& error : record.errors) fail("OLT: " + grant.text() + ": " + error);
+    if (predicted && record.ploam != allocations.front().ploamu) fail("OLT: PLOAMu presence in " + grant.text());
+  } else {
+    olt.drop_partial();
+  }
+  expect_sdus(burst, sent);
+}
+
+void OnuUsEnv::retire() {
+  for (Burst& burst : bursts_) {
+    if (!burst.finalized && burst.window_done && burst.packet_done && burst.outcome_seen) finalize(burst);
+    if (!burst.finalized) break;
+  }
+  while (!bursts_.empty() && bursts_.front().finalized) bursts_.pop_front();
+}
+
+void OnuUsEnv::on_outputs(const LineOutputs& out) {
+  if (h.line_reset() || !started_) return;
+  const uint64_t edge = out.cycle;
+  take_descriptor(out);
+  take_request(out);
+  take_payload(out);
+  advance_head(out);
+  if (out.link.rsp_valid) handle_response(out);
+  if (!pending_.empty()) {
+    Pending& head = pending_.front();
+    if (head.edge_known && head.verdict.edge < edge && !head.missing_reported) {
+      head.missing_reported = true;
+      fail("no verdict at edge " + std::to_string(head.verdict.edge) + " for " + head.burst.grant.text() +
+           ", expected " + us_status_name(head.verdict.status));
+    }
+  }
+  check_transmit(out);
+  for (Burst& burst : bursts_) {
+    if (!burst.window_done && burst.window_end_edge < edge) burst.window_done = true;
+  }
+  retire();
+}
+
+void OnuUsEnv::finish() {
+  if (!expected_.empty()) {
+    fail(std::to_string(expected_.size()) + " expected descriptors never offered, first " +
+         expected_.front().grant.text());
+  }
+  if (!pending_.empty()) fail(std::to_string(pending_.size()) + " descriptors without a verdict");
+  if (!bursts_.empty()) {
+    const Burst& burst = bursts_.front();
+    fail(std::to_string(bursts_.size()) + " issued bursts unfinished, first " + burst.verdict.plan.grant.text() +
+         (burst.packet_done ? "" : ", packet without TLAST") + (burst.outcome_seen ? "" : ", no outcome"));
+  }
+  if (!requests_.empty()) fail(std::to_string(requests_.size()) + " allocations of issued bursts never requested");
+  for (const SduAnswer& answer : source.answers()) {
+    if (!answer.delivered) {
+      fail("the answer to request " + std::to_string(answer.sequence) + " was not taken to its TLAST");
+      break;
+    }
+  }
+
+  // every SDU once and in order per T-CONT
+  for (unsigned t = 0; t < kTconts; ++t) {
+    const std::vector<ReceivedSdu>& seen = olt.sdus(t);
+    const std::vector<ReceivedSdu>& want = sdus_expected_[t];
+    stats_.sdus += seen.size();
+    if (seen.size() != want.size()) {
+      fail("T-CONT " + std::to_string(t) + ": the OLT rebuilt " + std::to_string(seen.size()) + " SDUs, expected " +
+           std::to_string(want.size()));
+    }
+    for (size_t i = 0; i < std::min(seen.size(), want.size()); ++i) {
+      if (seen[i].port_id != want[i].port_id || seen[i].bytes != want[i].bytes) {
+        fail("T-CONT " + std::to_string(t) + ": SDU " + std::to_string(i) + " rebuilt with Port-ID " +
+             hex(seen[i].port_id) + " and " + std::to_string(seen[i].bytes.size()) + " bytes differs");
+        break;
+      }
+    }
+    // with no burst lost the source's own record must agree
+    if (stats_.sent == stats_.bursts_checked) {
+      const std::vector<Sdu>& given = source.completed(t);
+      bool same = given.size() == seen.size();
+      for (size_t i = 0; same && i < given.size(); ++i) {
+        same = given[i].port_id == seen[i].port_id && given[i].bytes == seen[i].bytes;
+      }
+      if (!same) {
+        fail("T-CONT " + std::to_string(t) + ": the source completed " + std::to_string(given.size()) +
+             " SDUs and the OLT rebuilt " + std::to_string(seen.size()) + ", not the same");
+      }
+    }
+  }
+}
+
+void OnuUsEnv::report(const std::string& what) const {
+  const OnuUsStats& s = stats_;
+  std::printf("%s: %" PRIu64 " descriptors, %" PRIu64 " issued, %" PRIu64 " rejected; outcomes SENT %" PRIu64
+              " UNDERRUN %" PRIu64 " ABANDONED %" PRIu64 "; %" PRIu64 " bursts checked, %" PRIu64 " exact, %" PRIu64
+              " through the OLT receiver; %" PRIu64 " allocations, %" PRIu64 " DBRu, %" PRIu64 " SDU requests, %" PRIu64
+              " SDUs rebuilt; PLOAMu %" PRIu64 " from the FIFO, %" PRIu64 " default; %" PRIu64
+              " preambles before their frame start\n",
+              what.c_str(), s.descriptors, s.issued, s.rejected, s.sent, s.underrun, s.abandoned, s.bursts_checked,
+              s.bursts_exact, s.bursts_received, s.allocations, s.dbrus, s.requests, s.sdus, s.ploams_fifo,
+              s.ploams_default, s.start_ref_before_frame);
+}
+
+UsProfile onu_profile(Harness& h, unsigned repeats) {
+  UsProfile profile;
+  profile.preamble = h.random();
+  profile.repeats = repeats;
+  profile.delimiter = h.random();
+  return profile;
+}
+
+}  // namespace onu

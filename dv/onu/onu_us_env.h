@@ -1,0 +1,237 @@
+#ifndef HBL_DV_ONU_ONU_US_ENV_H
+#define HBL_DV_ONU_ONU_US_ENV_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "onu_bench.h"
+#include "us_model.h"
+#include "xgtc_us_model.h"
+
+namespace onu {
+
+// upstream frame length in words
+inline uint32_t us_frame_words(bool xgspon) { return xgspon ? 38880 : 9720; }
+
+// a burst of a bandwidth map as the bandwidth map unit should hand it over
+struct ExpectedBurst {
+  UsGrant grant;
+  std::vector<UsAllocation> allocations;
+  uint64_t frame = 0;  // index of the line frame whose map opened it
+  bool random_delay = false;
+  uint32_t start_time = 0;  // as received
+};
+
+// The bandwidth map rules over maps of clean structures: Alloc-ID lookup,
+// bursts and chains, the descriptor fields and the random delay. Drops for a
+// full queue or descriptor FIFO are not modelled, so stimulus keeps clear
+// of them.
+class BwmapExpect {
+ public:
+  struct Entry {
+    bool valid = false;
+    uint32_t alloc_id = 0;
+    bool random_delay = false;
+  };
+
+  explicit BwmapExpect(bool xgspon) : frame_words_(us_frame_words(xgspon)) {}
+  std::vector<Entry>& table() { return table_; }
+  void set_fec(unsigned mask) { fec_ = mask; }
+  void set_random_range(uint32_t range) { range_ = range & 0xFFFF; }
+  void set_random_seed(uint32_t seed) { state_ = seed; }
+  void line_reset();
+
+  // the bursts of one map, appended in order
+  void map(uint64_t frame, uint64_t sfc, const std::vector<Allocation>& structures, std::deque<ExpectedBurst>& out);
+  // index of the matching entry, or -1
+  int match(uint32_t alloc_id) const;
+
+ private:
+  void close(std::deque<ExpectedBurst>& out);
+
+  uint32_t frame_words_;
+  std::vector<Entry> table_;
+  unsigned fec_ = 0;
+  uint32_t range_ = 0;
+  uint32_t state_ = 1;
+  unsigned tag_ = 0;
+  bool open_ = false;
+  ExpectedBurst burst_;
+  uint64_t sfc_ = 0;
+};
+
+struct OnuUsStats {
+  uint64_t descriptors = 0;
+  uint64_t issued = 0;
+  uint64_t rejected = 0;
+  uint64_t sent = 0;
+  uint64_t underrun = 0;
+  uint64_t abandoned = 0;
+  uint64_t requests = 0;
+  uint64_t bursts_checked = 0;
+  uint64_t bursts_exact = 0;
+  uint64_t bursts_received = 0;
+  uint64_t allocations = 0;
+  uint64_t dbrus = 0;
+  uint64_t ploams_fifo = 0;
+  uint64_t ploams_default = 0;
+  uint64_t sdus = 0;
+  uint64_t start_ref_before_frame = 0;  // preamble begun before its upstream frame
+};
+
+// Upstream checks of hbl_onu: descriptors against the bandwidth map rules,
+// verdicts and burst timing against the PHY model, SDU requests against the
+// issued allocations, every packet against the packet predictor, the line
+// bits against the burst the PHY model builds from the packet, and every
+// sent burst through the OLT receiver.
+class OnuUsEnv {
+ public:
+  OnuUsEnv(OnuBench& bench, const SduSourceOptions& source_options);
+  ~OnuUsEnv();
+
+  Harness& h;
+  OnuBench& bench;
+  BwmapExpect expect;
+  SduSource source;
+  OltReceiver olt;
+
+  // configuration, all of it before the line starts
+  void set_alloc_entry(unsigned index, uint32_t alloc_id, bool random_delay, bool valid = true);
+  void set_profiles(const std::vector<UsProfile>& profiles);
+  void set_fec(unsigned mask);
+  void set_random_range(uint32_t range);
+  void set_random_seed(uint32_t seed);
+  void set_timing(uint32_t response, uint32_t eq_delay);
+  void set_laser(unsigned lead, unsigned lag);
+  void set_issue_lead(uint32_t value);
+  void set_ind(uint32_t value);
+  void enable();
+  // PLOAMu messages: appended to the transmit FIFO or made the default
+  void ploam_send(const PloamMessage& message);
+  void ploam_default(const PloamMessage& message);
+
+  unsigned alloc_ids() const { return alloc_ids_; }
+  unsigned max_allocs() const { return max_allocs_; }
+  unsigned ploam_tx_depth() const { return ploam_tx_depth_; }
+  const UsBuild& build() const { return build_; }
+  const UsConfig& config() const { return config_; }
+  uint32_t frame_words() const { return us_frame_words(build_.xgspon); }
+  // upstream bits per line cycle
+  unsigned upstream_bits_per_cycle() const { return build_.width / build_.ratio(); }
+
+  // a frame with the given map and idle XGEM fill, its bursts predicted
+  const TxFrame& send_map(const std::vector<Allocation>& map);
+  void start();
+  // runs until every frame is on the line and every burst has ended
+  void run_out(uint64_t extra_cycles = 0);
+  void finish();
+  void report(const std::string& what) const;
+
+  // the PHY rules allow UNDERRUN for bursts of these verdicts
+  void set_underrun_allowed(bool allowed) { underrun_allowed_ = allowed; }
+  const OnuUsStats& stats() const { return stats_; }
+  const std::deque<ExpectedBurst>& unmatched() const { return expected_; }
+  // line edge at which a frame's PSync first bit was sampled
+  uint64_t psync_edge(uint64_t frame) const;
+
+ private:
+  struct Arrival {
+    uint64_t psync_edge = 0;
+    int64_t arrival = 0;
+    uint64_t sfc = 0;
+    bool in_sync = false;
+  };
+  struct Pending {
+    ExpectedBurst burst;
+    uint64_t accepted = 0;
+    bool checked = false;
+    bool edge_known = false;
+    bool missing_reported = false;
+    UsVerdict verdict;
+  };
+  struct Burst {
+    uint64_t ordinal = 0;
+    ExpectedBurst expected;
+    UsVerdict verdict;
+    BitString seen;
+    std::vector<UsPayloadWord> packet;
+    bool packet_done = false;
+    uint64_t tlast_edge = 0;
+    bool window_done = false;
+    uint64_t window_end_edge = 0;
+    bool en_faults = false;
+    std::vector<size_t> answers;  // index in source.answers(), per allocation
+    bool outcome_seen = false;
+    UsStatus outcome = UsStatus::kSent;
+    bool length_mismatch = false;
+    bool finalized = false;
+  };
+  struct Request {
+    uint64_t ordinal;
+    unsigned allocation;
+    unsigned tcont;
+    uint32_t budget;
+  };
+
+  void on_rx(uint64_t cycle, uint64_t& data, bool& sd);
+  void on_inputs(uint64_t cycle, LineInputs& in);
+  void on_outputs(const LineOutputs& out);
+  void compute_arrivals();
+  UsFrameTable table_at(uint64_t edge) const;
+  void take_descriptor(const LineOutputs& out);
+  void advance_head(const LineOutputs& out);
+  void handle_response(const LineOutputs& out);
+  void take_request(const LineOutputs& out);
+  void take_payload(const LineOutputs& out);
+  void check_transmit(const LineOutputs& out);
+  void finalize(Burst& burst);
+  void retire();
+  Burst* find_burst(uint64_t ordinal);
+  void expect_sdus(const Burst& burst, bool sent);
+  void fail(const std::string& what) const;
+
+  std::function<void(uint64_t, uint64_t&, bool&)> inner_rx_;
+  UsBuild build_;
+  UsScheduler scheduler_;
+  UsConfig config_;
+  uint32_t response_ = HBL_RESPONSE_TIME_RESET;
+  uint32_t eq_delay_ = 0;
+  uint32_t ind_ = 0;
+  unsigned strobe_phase_ = 0;
+  unsigned alloc_ids_ = 0;
+  unsigned max_allocs_ = 0;
+  unsigned ploam_tx_depth_ = 0;
+  bool started_ = false;
+  int64_t start_cycle_ = -1;
+  std::vector<Arrival> arrivals_;
+  size_t arrived_ = 0;
+
+  std::deque<ExpectedBurst> expected_;
+  std::deque<Pending> pending_;
+  int64_t last_verdict_edge_ = -1;
+  std::deque<Burst> bursts_;
+  uint64_t issued_ = 0;
+  std::deque<Request> requests_;
+  std::deque<PloamMessage> ploam_fifo_;
+  PloamMessage ploam_default_{};
+  bool underrun_allowed_ = false;
+
+  // SDUs the OLT must rebuild per T-CONT, and those begun in sent bursts
+  std::array<std::vector<ReceivedSdu>, kTconts> sdus_expected_;
+  std::array<ReceivedSdu, kTconts> sdus_open_;
+  std::array<bool, kTconts> sdus_open_valid_{};
+
+  OnuUsStats stats_;
+  mutable unsigned faults_ = 0;
+  unsigned tx_faults_ = 0;
+};
+
+// a random burst profile with the given preamble repeats
+UsProfile onu_profile(Harness& h, unsigned repeats);
+
+}  // namespace onu
+
+#endif

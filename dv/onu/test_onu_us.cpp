@@ -1,0 +1,363 @@
+#include <algorithm>
+#include <string>
+#include <vector>
+
+#include "onu_us_env.h"
+
+namespace {
+
+using namespace onu;
+
+// distinct values below `bound`, none in `avoid`
+std::vector<uint32_t> distinct(Harness& h, unsigned count, uint32_t bound, const std::vector<uint32_t>& avoid = {}) {
+  std::vector<uint32_t> values;
+  while (values.size() < count) {
+    const uint32_t value = uint32_t(h.random_below(bound));
+    if (std::find(values.begin(), values.end(), value) != values.end()) continue;
+    if (std::find(avoid.begin(), avoid.end(), value) != avoid.end()) continue;
+    values.push_back(value);
+  }
+  return values;
+}
+
+unsigned build_field(OnuBench& bench, uint32_t mask, unsigned shift) {
+  return (bench.read(xgtc_reg(HBL_XGTC_BUILD_OFFSET)) & mask) >> shift;
+}
+
+// the longest chain whose packet the framer delivers in time with the
+// source at latency S, from the ISSUE_LEAD rule of the framer
+unsigned longest_chain(const OnuUsEnv& env, unsigned latency, unsigned cap) {
+  unsigned allocations = 1;
+  while (allocations < cap) {
+    const unsigned next = allocations + 1;
+    const uint64_t delay = 8 + 2 * next + uint64_t(latency) * ((next + 7) / 8);
+    if (4096 + delay * env.upstream_bits_per_cycle() > env.config().issue_lead) break;
+    allocations = next;
+  }
+  return allocations;
+}
+
+Allocation structure(uint32_t alloc_id, uint32_t start_time, uint32_t grant_size, unsigned profile, bool dbru,
+                     bool ploamu) {
+  Allocation allocation;
+  allocation.alloc_id = alloc_id;
+  allocation.start_time = start_time;
+  allocation.grant_size = grant_size;
+  allocation.profile = profile;
+  allocation.dbru = dbru;
+  allocation.ploamu = ploamu;
+  return allocation;
+}
+
+PloamMessage random_message(Harness& h, uint32_t onu_id) {
+  PloamMessage message{};
+  for (uint8_t& byte : message) byte = uint8_t(h.random());
+  message[0] = uint8_t(onu_id >> 8) & 0x03;
+  message[1] = uint8_t(onu_id);
+  return message;
+}
+
+void expect_at_least(Harness& h, const std::string& what, uint64_t seen, uint64_t least) {
+  if (seen < least) {
+    h.fail("onu_us: stimulus gave " + std::to_string(seen) + " " + what + ", expected at least " +
+           std::to_string(least));
+  }
+}
+
+}  // namespace
+
+// Random bandwidth maps: bursts of one to many chained allocations, DBRu
+// and PLOAMu flags, T-CONTs of several SDU sizes and an empty one, other
+// ONUs' structures between and inside chains, and bursts close enough to
+// be rejected. Every descriptor, verdict, SDU request, packet and burst bit
+// is checked, and every SDU is rebuilt by the OLT receiver.
+HBL_TEST(onu_us_random) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 200));
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  SduSourceOptions options;
+  options.width = unsigned(h.width());
+  options.seed = h.random();
+  options.latency_min = 1;
+  options.latency_max = kSourceLatencyMax;
+
+  const unsigned alloc_ids = build_field(bench, HBL_XGTC_BUILD_ALLOC_IDS_MASK, HBL_XGTC_BUILD_ALLOC_IDS_SHIFT);
+  const unsigned tcont_count = std::min(5u, alloc_ids);
+  const std::vector<uint32_t> indices = distinct(h, tcont_count, alloc_ids);
+  const uint32_t max_sizes[] = {8, 64, 600, kMaxPli};
+  for (unsigned i = 0; i < tcont_count; ++i) {
+    TcontSource& queue = options.tconts[indices[i]];
+    queue.empty = i == tcont_count - 1;
+    queue.min_size = 1;
+    queue.max_size = max_sizes[i % 4];
+    queue.port_ids = distinct(h, 1 + unsigned(h.random_below(3)), 0xFFFF);
+    queue.backlog = 8;
+  }
+
+  OnuUsEnv env(bench, options);
+  const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
+  bench.configure(bench.random_config(onu_id, distinct(h, 2, 0xFFFF)), 0);
+  const std::vector<uint32_t> ids = distinct(h, tcont_count + 4, 1u << 14);
+  for (unsigned i = 0; i < tcont_count; ++i) env.set_alloc_entry(indices[i], ids[i], false);
+  const std::vector<uint32_t> foreign(ids.begin() + tcont_count, ids.end());
+
+  std::vector<UsProfile> profiles;
+  for (unsigned p = 0; p < h.profiles(); ++p) profiles.push_back(onu_profile(h, unsigned(h.random_below(4))));
+  env.set_profiles(profiles);
+  env.set_fec(unsigned(h.random_below(16)));
+  env.set_ind(uint32_t(h.random_below(256)));
+  env.enable();
+  env.ploam_default(random_message(h, onu_id));
+  for (unsigned m = 0; m < std::min(3u, env.ploam_tx_depth()); ++m) env.ploam_send(random_message(h, onu_id));
+
+  // maps: bursts placed along the frame with random gaps, a few of them
+  // too close to the one before
+  const uint32_t frame_words = env.frame_words();
+  const unsigned chain = longest_chain(env, kSourceLatencyMax, 12);
+  const uint32_t large = frame_words / 25;
+  const uint32_t small = frame_words / 300;
+  bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
+  bench.send_quiet();
+  bench.send_quiet();
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map;
+    uint32_t cursor = uint32_t(h.random_below(frame_words / 8));
+    const unsigned bursts = unsigned(h.random_below(h.random_below(4) == 0 ? 9 : 5));
+    unsigned allocations = 0;
+    for (unsigned b = 0; b < bursts && cursor < frame_words - 1; ++b) {
+      if (h.random_below(3) == 0) {
+        map.push_back(structure(foreign[h.random_below(foreign.size())], uint32_t(h.random_below(frame_words)),
+                                uint32_t(h.random_below(500)), unsigned(h.random_below(4)), false, false));
+      }
+      const unsigned count = 1 + unsigned(h.random_below(chain));
+      if (allocations + count + 1 > env.max_allocs()) break;
+      const unsigned profile = unsigned(h.random_below(4));
+      const bool ploamu = h.random_below(8) == 0;
+      uint32_t words = 2 + (ploamu ? 12 : 0);
+      for (unsigned k = 0; k < count; ++k) {
+        const unsigned tcont = unsigned(h.random_below(tcont_count));
+        const uint32_t size = h.random_below(4) == 0 ? uint32_t(h.random_below(large + 1))
+                                                     : 1 + uint32_t(h.random_below(small));
+        Allocation allocation = structure(ids[tcont], k == 0 ? cursor : kStartTimeChain, size, profile,
+                                          h.random_below(2) == 0, k == 0 && ploamu);
+        allocation.fwi = h.random_below(10) == 0;
+        map.push_back(allocation);
+        words += size;
+        ++allocations;
+        // another ONU's structure inside the chain ends the burst there
+        if (k + 1 < count && h.random_below(40) == 0) {
+          map.push_back(structure(foreign[0], uint32_t(h.random_below(frame_words)), 4, 0, false, false));
+        }
+      }
+      const uint32_t parity = (words + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords;
+      const uint32_t gap = h.random_below(30) == 0 ? uint32_t(h.random_below(8)) : 24 + uint32_t(h.random_below(1500));
+      cursor += words + parity + gap;
+    }
+    env.send_map(map);
+  }
+
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_us_random");
+  const OnuUsStats& stats = env.stats();
+  expect_at_least(h, "issued bursts", stats.issued, frame_count);
+  expect_at_least(h, "sent bursts", stats.sent, frame_count);
+  expect_at_least(h, "DBRu", stats.dbrus, frame_count);
+  if (frame_count >= 100) {
+    expect_at_least(h, "rejected bursts", stats.rejected, 1);
+    expect_at_least(h, "PLOAMu from the FIFO", stats.ploams_fifo, 1);
+    expect_at_least(h, "default PLOAMu", stats.ploams_default, 1);
+  }
+}
+
+// FS-1: back-to-back 1- to 8-byte SDUs fill a full-frame grant of +allocs
+// chained allocations in every frame, with the source at its largest stated
+// latency. With ISSUE_LEAD at the stated minimum no burst underruns. With
+// +below=1 it is one step below, where UNDERRUN is allowed and everything
+// else still holds.
+HBL_TEST(onu_us_line_rate) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 4));
+  const unsigned chain = unsigned(h.plusarg("allocs", 1));
+  const bool below = h.plusarg("below", 0) != 0;
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  SduSourceOptions options;
+  options.width = unsigned(h.width());
+  options.seed = h.random();
+  options.latency_min = kSourceLatencyMax;
+  options.latency_max = kSourceLatencyMax;
+  TcontSource& queue = options.tconts[0];
+  queue.min_size = 1;
+  queue.max_size = 8;
+  queue.port_ids = {uint32_t(h.random_below(0xFFFF))};
+  queue.backlog = 64;
+
+  OnuUsEnv env(bench, options);
+  const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
+  bench.configure(bench.random_config(onu_id, {}), 0);
+  const uint32_t alloc_id = uint32_t(h.random_below(1u << 14));
+  env.set_alloc_entry(0, alloc_id, false);
+  const UsProfile profile = onu_profile(h, 0);
+  env.set_profiles(std::vector<UsProfile>(h.profiles(), profile));
+  env.set_fec(1);
+
+  // ISSUE_LEAD = 4,096 + D b with D = 8 + 2A + S ceil(A / 8)
+  const uint64_t delay = 8 + 2 * uint64_t(chain) + uint64_t(kSourceLatencyMax) * ((chain + 7) / 8);
+  const uint32_t minimum = uint32_t(4096 + delay * env.upstream_bits_per_cycle());
+  uint32_t lead = minimum;
+  if (below) {
+    for (uint32_t value = minimum - 1; value > 0; --value) {
+      if (us_issue_lead_stored(value) < us_issue_lead_stored(minimum)) {
+        lead = value;
+        break;
+      }
+    }
+  }
+  env.set_issue_lead(lead);
+  env.set_underrun_allowed(below);
+  env.enable();
+  std::printf("onu_us_line_rate: %u allocations, ISSUE_LEAD %u (stated minimum %u)\n", chain,
+              env.config().issue_lead, minimum);
+
+  // one burst a frame from word 8, ending clear of the next one's preamble
+  // and laser lead
+  const uint32_t frame_words = env.frame_words();
+  const uint32_t start = 8;
+  uint32_t length = frame_words - 2 * start;
+  length -= (length + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords;
+  const uint32_t grants = length - 2;
+  bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
+  bench.send_quiet();
+  bench.send_quiet();
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map;
+    for (unsigned k = 0; k < chain; ++k) {
+      const uint32_t size = k + 1 < chain ? grants / chain : grants - (chain - 1) * (grants / chain);
+      map.push_back(structure(alloc_id, k == 0 ? start : kStartTimeChain, size, 0, k == 0, false));
+    }
+    env.send_map(map);
+  }
+
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_us_line_rate");
+  const OnuUsStats& stats = env.stats();
+  expect_at_least(h, "bursts checked", stats.bursts_checked, frame_count);
+  if (!below) expect_at_least(h, "sent bursts", stats.sent, frame_count);
+  if (!below) expect_at_least(h, "rebuilt SDUs", stats.sdus, uint64_t(frame_count) * grants / 4);
+}
+
+// FS-2: StartTime 0, 1 and near the frame end with preambles of 0, 1, 2 and
+// 255 repeats (+repeats=random draws up to 255 instead), so that the
+// preamble starts before the upstream frame start. The first bit after the
+// delimiter must fall on 32 StartTime.
+HBL_TEST(onu_start_ref) {
+  const bool random_repeats = h.plusarg("random", 0) != 0;
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  SduSourceOptions options;
+  options.width = unsigned(h.width());
+  options.seed = h.random();
+  options.tconts[0].max_size = 200;
+  options.tconts[0].port_ids = {uint32_t(h.random_below(0xFFFF))};
+
+  OnuUsEnv env(bench, options);
+  const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
+  bench.configure(bench.random_config(onu_id, {}), 0);
+  const uint32_t alloc_id = uint32_t(h.random_below(1u << 14));
+  env.set_alloc_entry(0, alloc_id, false);
+  const unsigned fixed[] = {0, 1, 2, 255};
+  std::vector<UsProfile> profiles;
+  for (unsigned p = 0; p < h.profiles(); ++p) {
+    const unsigned repeats = random_repeats ? unsigned(h.random_below(256)) : fixed[p % 4];
+    profiles.push_back(onu_profile(h, repeats));
+  }
+  env.set_profiles(profiles);
+  env.set_fec(unsigned(h.random_below(16)));
+  env.enable();
+
+  // a burst at the frame end reaches into the next frame, so the next
+  // frame's burst goes to the middle
+  const uint32_t frame_words = env.frame_words();
+  const uint32_t starts[] = {0, 1, frame_words / 2, frame_words - 1, frame_words / 3, frame_words - 2,
+                             frame_words / 2 + 7};
+  bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
+  bench.send_quiet();
+  bench.send_quiet();
+  unsigned frames = 0;
+  for (unsigned p = 0; p < 4 && p < h.profiles(); ++p) {
+    for (uint32_t start : starts) {
+      const uint32_t size = 1 + uint32_t(h.random_below(40));
+      env.send_map({structure(alloc_id, start, size, p, true, h.random_below(4) == 0)});
+      ++frames;
+    }
+  }
+
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_start_ref");
+  const OnuUsStats& stats = env.stats();
+  expect_at_least(h, "sent bursts", stats.sent, frames);
+  expect_at_least(h, "preambles before the frame start", stats.start_ref_before_frame, 8);
+}
+
+// FS-3: serial-number grants of random-delay entries at StartTimes from 0
+// to the frame end under several RANDOM_DELAY ranges, with the ONU-ID
+// unassigned. Each start must be the drawn delay after StartTime, within
+// the frame, and each response must descramble with the seed of the
+// StartTime as received.
+HBL_TEST(onu_random_delay) {
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  SduSourceOptions options;
+  options.width = unsigned(h.width());
+  options.seed = h.random();
+  options.tconts[0].empty = true;
+  options.tconts[1].max_size = 100;
+  options.tconts[1].port_ids = {uint32_t(h.random_below(0xFFFF))};
+
+  OnuUsEnv env(bench, options);
+  OnuConfig unassigned = bench.config;
+  unassigned.onu_id_valid = false;
+  bench.configure(unassigned, 0);
+  const uint32_t serial_id = uint32_t(h.random_below(1u << 14));
+  env.set_alloc_entry(0, serial_id, true);
+  uint32_t data_id = serial_id;
+  while (data_id == serial_id) data_id = uint32_t(h.random_below(1u << 14));
+  env.set_alloc_entry(1, data_id, false);
+  std::vector<UsProfile> profiles;
+  for (unsigned p = 0; p < h.profiles(); ++p) profiles.push_back(onu_profile(h, unsigned(h.random_below(3))));
+  env.set_profiles(profiles);
+  env.set_fec(unsigned(h.random_below(16)));
+  env.set_random_seed(uint32_t(h.random()) | 1);
+  const uint32_t range = std::min<uint32_t>(uint32_t(h.plusarg("range", 48)), 0xFFFF);
+  env.set_random_range(range);
+  env.ploam_default(random_message(h, kOnuIdBroadcast));
+  env.enable();
+
+  // one serial-number grant a frame, and a data burst now and then
+  const uint32_t frame_words = env.frame_words();
+  const uint32_t starts[] = {0, 1, 100, frame_words / 2, frame_words - std::min(range, frame_words / 2) - 30, frame_words - 40,
+                             frame_words - 3, frame_words - 2, frame_words - 1};
+  bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
+  bench.send_quiet();
+  bench.send_quiet();
+  unsigned frames = 0;
+  for (unsigned round = 0; round < 2; ++round) {
+    for (uint32_t start : starts) {
+      std::vector<Allocation> map;
+      if (start > frame_words / 4 && start < frame_words - 4000) {
+        map.push_back(structure(data_id, start - frame_words / 8, 30, 0, true, false));
+      }
+      map.push_back(structure(serial_id, start, 0, unsigned(h.random_below(4)), false, true));
+      env.send_map(map);
+      ++frames;
+    }
+  }
+
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_random_delay");
+  expect_at_least(h, "sent bursts", env.stats().sent, frames);
+  expect_at_least(h, "default PLOAMu", env.stats().ploams_default, frames);
+}
