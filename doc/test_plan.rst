@@ -356,6 +356,62 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
        random bit offset on the second PSync, every frame accepted by the
        framing sublayer and the PHY's counters equal to the PHY model's
 
+The upstream tests (``dv/onu/onu_us_env.*``) put bandwidth maps into the
+frames and drive the SDU source ports from the model's SDU source, which
+answers each request after a random latency of 1 to 40 cycles unless a test
+fixes it. The Alloc-ID table, the PHY's profiles, ``FEC_CTRL`` and the
+upstream registers are written before the line starts. Every upstream test
+checks the following:
+
+* each grant descriptor on the link between the bandwidth map and the PHY
+  equals the one derived from the map by the bandwidth map rules, random
+  delay included, in order;
+* each verdict has the tag, status and edge that the PHY model gives for
+  the descriptor, and each outcome is the one that the PHY model derives
+  from the edges at which the packet's words were taken;
+* the SDU requests are exactly one per allocation of each issued grant, in
+  order, with its T-CONT and budget, and none for a rejected grant;
+* each packet has exactly the descriptor's length and equals the model's
+  packet predictor word for word (header, PLOAMu, DBRu, XGEM frames, idle
+  fill and BIP);
+* ``tx_en`` and ``tx_data`` equal the burst that the PHY model builds from
+  that packet at the predicted u0, bit for bit, so the first preamble bit
+  and both ``tx_en`` edges fall on the predicted bits;
+* every sent burst passes the model's OLT receiver (descrambling, RS check,
+  header and XGEM HECs, DBRu CRC, BIP), and every SDU given for sent bursts
+  is rebuilt once and in order for its T-CONT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``onu_us_random_*``
+     - 200 frames of up to 8 bursts of 1 to 12 chained allocations (the
+       longest chain that the stated ``ISSUE_LEAD`` rule covers at the
+       width), DBRu on half of them, PLOAMu on one burst in eight with
+       three messages queued and a default one, five T-CONTs with SDUs up
+       to 8, 64, 600 and 16,383 bytes and one empty, other ONUs' structures
+       between and inside chains, FWI bits, and a few bursts close enough
+       to be rejected as OVERLAP
+   * - ``onu_us_line_rate_*``
+     - four full-frame grants of back-to-back 1- to 8-byte SDUs with the
+       source at 40 cycles, in one allocation and in a chain of eight
+       (``_chain``), with ``ISSUE_LEAD`` at the stated minimum, so no
+       UNDERRUN; ``_below`` sets it one step lower, where UNDERRUN is
+       allowed and every other check holds
+   * - ``onu_start_ref_*``
+     - StartTime 0, 1, mid-frame and the last two words of the frame with
+       0, 1, 2 and 255 preamble repeats (``_random``: random repeat counts),
+       so preambles start before the upstream frame start
+   * - ``onu_random_delay_*``
+     - serial-number grants (PLOAMu, GrantSize 0) of a random-delay entry at
+       StartTimes from 0 to the last word, ONU-ID unassigned, the default
+       PLOAM message, ``RANDOM_DELAY.range`` 48 (``_wide``: 65,535)
+
+Line resets, flushes, budget cuts and the equalization-delay change under
+traffic are not yet run through the subsystem.
+
 Unit testbenches and proofs
 ---------------------------
 

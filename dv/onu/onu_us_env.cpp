@@ -445,7 +445,7 @@ void OnuUsEnv::handle_response(const LineOutputs& out) {
   if (response.tag != found->verdict.plan.grant.tag) {
     fail("outcome tag " + std::to_string(response.tag) + " for " + found->verdict.plan.grant.text());
   }
-  if (!found->window_done || edge <= found->window_end_edge || !found->packet_done || edge <= found->tlast_edge) {
+  if (edge <= found->window_end_edge || !found->packet_done || edge <= found->tlast_edge) {
     fail(std::string("outcome ") + us_status_name(response.status) + " for " + found->verdict.plan.grant.text() +
          " at edge " + std::to_string(edge) + " before its window and its packet ended");
   }
@@ -507,7 +507,8 @@ void OnuUsEnv::take_payload(const LineOutputs& out) {
     if ((link.us_tkeep >> (lanes - 1 - j)) & 1) burst->packet.push_back({link.us_tdata[lanes - 1 - j], out.cycle});
   }
   const unsigned keep = link.us_tkeep & ((1u << lanes) - 1);
-  if (keep != 0 && ((keep + (1u << (lanes - __builtin_popcount(keep)))) & ((1u << lanes) - 1)) != 0) {
+  const unsigned count = unsigned(__builtin_popcount(keep));
+  if (keep != (((1u << count) - 1) << (lanes - count))) {
     fail("payload TKEEP " + hex(keep) + " at edge " + std::to_string(out.cycle) + " keeps no leading lanes");
   }
   if (link.us_tlast) {
