@@ -188,8 +188,22 @@ void OnuUsEnv::set_random_seed(uint32_t seed) {
 void OnuUsEnv::set_timing(uint32_t response, uint32_t eq_delay) {
   bench.write(HBL_RESPONSE_TIME_OFFSET, response);
   bench.write(HBL_EQ_DELAY_OFFSET, eq_delay);
-  response_ = us_response_stored(response);
-  eq_delay_ = us_eq_delay_stored(build_, eq_delay);
+  response_.clear(us_response_stored(response));
+  eq_delay_.clear(us_eq_delay_stored(build_, eq_delay));
+}
+
+void OnuUsEnv::change_eq_delay(uint32_t eq_delay) {
+  UsRegisterWrite record;
+  record.start_edge = h.line_cycle();
+  bench.write(HBL_EQ_DELAY_OFFSET, eq_delay);
+  record.done_edge = h.line_cycle();
+  record.value = us_eq_delay_stored(build_, eq_delay);
+  eq_delay_.write(record);
+}
+
+void OnuUsEnv::set_profile_count(uint32_t value) {
+  bench.write(HBL_PROFILE_COUNT_OFFSET, value);
+  config_.profile_count = us_profile_count_stored(build_, value);
 }
 
 void OnuUsEnv::set_laser(unsigned lead, unsigned lag) {
@@ -243,16 +257,21 @@ const TxFrame& OnuUsEnv::send_map(const std::vector<Allocation>& map) {
   const uint64_t index = bench.line.frames().size();
   const TxFrame& sent = bench.send(build_frame(spec));
   expect.map(index, sent.spec.sfc, map, expected_);
+  last_map_ = index;
   return sent;
 }
 
+// Quiet frames follow the last map so that the line stays in sync until
+// its bursts are out, as a loss of sync would flush them.
 void OnuUsEnv::start() {
+  const unsigned tail = 2 + (eq_delay_.latest() + response_.latest()) / unsigned(kFrameBits);
+  for (unsigned i = 0; i < tail; ++i) bench.send_quiet();
   started_ = true;
   bench.start();
 }
 
 void OnuUsEnv::run_out(uint64_t extra_cycles) {
-  bench.run_past(bench.line.frames().back(), extra_cycles);
+  bench.run_past(bench.line.frames()[last_map_], extra_cycles);
   const uint64_t limit = h.line_cycle() + 4 * kFrameBits / build_.width;
   while ((!pending_.empty() || !bursts_.empty()) && h.line_cycle() < limit) h.run_line_cycles(256);
 }
@@ -293,8 +312,11 @@ UsFrameTable OnuUsEnv::table_at(uint64_t edge) const {
     timing.sfc = arrival.sfc;
     timing.psync_edge = arrival.psync_edge;
     timing.arrival = arrival.arrival;
-    timing.response = response_;
-    timing.eq_delay = eq_delay_;
+    bool ambiguous = false;
+    timing.response = response_.value_at(arrival.psync_edge, &ambiguous);
+    timing.eq_delay = eq_delay_.value_at(arrival.psync_edge, &ambiguous);
+    if (ambiguous) fail("stimulus: a timing register write in the open window of the frame at edge " +
+                        std::to_string(arrival.psync_edge));
     table.add(timing);
   }
   return table;
@@ -302,7 +324,7 @@ UsFrameTable OnuUsEnv::table_at(uint64_t edge) const {
 
 void OnuUsEnv::on_inputs(uint64_t cycle, LineInputs& in) {
   in.tx_strobe = !build_.xgspon && (cycle & 3) == strobe_phase_;
-  in.dying_gasp = false;
+  in.dying_gasp = dying_gasp_;
   if (h.line_reset()) {
     in.sdu_req_ready = false;
     in.s_sdu_tvalid = false;
@@ -603,12 +625,14 @@ void OnuUsEnv::finalize(Burst& burst) {
   inputs.onu_id = bench.config.onu_id;
   inputs.onu_id_valid = bench.config.onu_id_valid;
   inputs.ind = ind_;
+  inputs.dying_gasp = dying_gasp_;
   inputs.ploam_fifo = &ploam_fifo_;
   inputs.default_ploam = ploam_default_;
   bool predicted = burst.answers.size() == allocations.size();
   UsPacketPrediction prediction;
   if (predicted) {
     prediction = predict_packet(inputs);
+    stats_.budget_cuts += prediction.budget_cuts;
     if (prediction.ploam_from_fifo) {
       ++stats_.ploams_fifo;
       if (!ploam_fifo_.empty()) ploam_fifo_.pop_front();
@@ -678,12 +702,16 @@ void OnuUsEnv::finalize(Burst& burst) {
   if (sent) {
     const UsBurstRecord record = olt.burst(burst.seen, grant, plan.profile, allocations);
     ++stats_.bursts_received;
-    for (const std::string& error : record.errors) fail("OLT: " + grant.text() + ": " + error);
+    for (const std::string& error : record.errors) {
+      // a cut fragment leaves its SDU open, which the receiver reports
+      if (!check_sdus_ && error.find("SDU") != std::string::npos) continue;
+      fail("OLT: " + grant.text() + ": " + error);
+    }
     if (predicted && record.ploam != allocations.front().ploamu) fail("OLT: PLOAMu presence in " + grant.text());
   } else {
     olt.drop_partial();
   }
-  expect_sdus(burst, sent);
+  if (check_sdus_) expect_sdus(burst, sent);
 }
 
 void OnuUsEnv::retire() {
@@ -737,7 +765,7 @@ void OnuUsEnv::finish() {
   }
 
   // every SDU once and in order per T-CONT
-  for (unsigned t = 0; t < kTconts; ++t) {
+  for (unsigned t = 0; t < kTconts && check_sdus_; ++t) {
     const std::vector<ReceivedSdu>& seen = olt.sdus(t);
     const std::vector<ReceivedSdu>& want = sdus_expected_[t];
     stats_.sdus += seen.size();
@@ -773,10 +801,10 @@ void OnuUsEnv::report(const std::string& what) const {
               " UNDERRUN %" PRIu64 " ABANDONED %" PRIu64 "; %" PRIu64 " bursts checked, %" PRIu64 " exact, %" PRIu64
               " through the OLT receiver; %" PRIu64 " allocations, %" PRIu64 " DBRu, %" PRIu64 " SDU requests, %" PRIu64
               " SDUs rebuilt; PLOAMu %" PRIu64 " from the FIFO, %" PRIu64 " default; %" PRIu64
-              " preambles before their frame start\n",
+              " preambles before their frame start; %" PRIu64 " budget cuts\n",
               what.c_str(), s.descriptors, s.issued, s.rejected, s.sent, s.underrun, s.abandoned, s.bursts_checked,
               s.bursts_exact, s.bursts_received, s.allocations, s.dbrus, s.requests, s.sdus, s.ploams_fifo,
-              s.ploams_default, s.start_ref_before_frame);
+              s.ploams_default, s.start_ref_before_frame, s.budget_cuts);
 }
 
 UsProfile onu_profile(Harness& h, unsigned repeats) {

@@ -80,6 +80,7 @@ struct OnuUsStats {
   uint64_t ploams_default = 0;
   uint64_t sdus = 0;
   uint64_t start_ref_before_frame = 0;  // preamble begun before its upstream frame
+  uint64_t budget_cuts = 0;
 };
 
 // Upstream checks of hbl_onu: descriptors against the bandwidth map rules,
@@ -105,9 +106,15 @@ class OnuUsEnv {
   void set_random_range(uint32_t range);
   void set_random_seed(uint32_t seed);
   void set_timing(uint32_t response, uint32_t eq_delay);
+  // an EQ_DELAY write under traffic, in the middle of a frame so that the
+  // frame it applies from is known
+  void change_eq_delay(uint32_t eq_delay);
+  void set_profile_count(uint32_t value);
   void set_laser(unsigned lead, unsigned lag);
   void set_issue_lead(uint32_t value);
   void set_ind(uint32_t value);
+  // the dying_gasp input, held for the whole run
+  void set_dying_gasp(bool asserted) { dying_gasp_ = asserted; }
   void enable();
   // PLOAMu messages: appended to the transmit FIFO or made the default
   void ploam_send(const PloamMessage& message);
@@ -130,9 +137,15 @@ class OnuUsEnv {
   void finish();
   void report(const std::string& what) const;
 
-  // the PHY rules allow UNDERRUN for bursts of these verdicts
+  // the stated rules allow UNDERRUN in the run
   void set_underrun_allowed(bool allowed) { underrun_allowed_ = allowed; }
+  // SDUs are not compared where the source breaks its budget, as the framer
+  // cuts the fragment and drops the rest of the answer
+  void set_check_sdus(bool check) { check_sdus_ = check; }
   const OnuUsStats& stats() const { return stats_; }
+  // no issued burst is unfinished, so no packet header is being built
+  bool upstream_idle() const { return bursts_.empty(); }
+  size_t ploam_queued() const { return ploam_fifo_.size(); }
   const std::deque<ExpectedBurst>& unmatched() const { return expected_; }
   // line edge at which a frame's PSync first bit was sampled
   uint64_t psync_edge(uint64_t frame) const;
@@ -197,9 +210,10 @@ class OnuUsEnv {
   UsBuild build_;
   UsScheduler scheduler_;
   UsConfig config_;
-  uint32_t response_ = HBL_RESPONSE_TIME_RESET;
-  uint32_t eq_delay_ = 0;
+  UsRegisterHistory response_{HBL_RESPONSE_TIME_RESET};
+  UsRegisterHistory eq_delay_{0};
   uint32_t ind_ = 0;
+  bool dying_gasp_ = false;
   unsigned strobe_phase_ = 0;
   unsigned alloc_ids_ = 0;
   unsigned max_allocs_ = 0;
@@ -209,6 +223,7 @@ class OnuUsEnv {
   std::vector<Arrival> arrivals_;
   size_t arrived_ = 0;
 
+  size_t last_map_ = 0;  // line frame of the last map
   std::deque<ExpectedBurst> expected_;
   std::deque<Pending> pending_;
   int64_t last_verdict_edge_ = -1;
@@ -218,6 +233,7 @@ class OnuUsEnv {
   std::deque<PloamMessage> ploam_fifo_;
   PloamMessage ploam_default_{};
   bool underrun_allowed_ = false;
+  bool check_sdus_ = true;
 
   // SDUs the OLT must rebuild per T-CONT, and those begun in sent bursts
   std::array<std::vector<ReceivedSdu>, kTconts> sdus_expected_;

@@ -189,7 +189,8 @@ HBL_TEST(onu_us_line_rate) {
   queue.min_size = 1;
   queue.max_size = 8;
   queue.port_ids = {uint32_t(h.random_below(0xFFFF))};
-  queue.backlog = 64;
+  // enough SDUs queued for a whole frame of the smallest
+  queue.backlog = 40000;
 
   OnuUsEnv env(bench, options);
   const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
@@ -360,4 +361,289 @@ HBL_TEST(onu_random_delay) {
   env.report("onu_random_delay");
   expect_at_least(h, "sent bursts", env.stats().sent, frames);
   expect_at_least(h, "default PLOAMu", env.stats().ploams_default, frames);
+}
+
+namespace {
+
+// bursts of up to `chain` allocations of the given T-CONTs and sizes,
+// placed along the frame with gaps that keep them apart
+std::vector<Allocation> spaced_map(Harness& h, const OnuUsEnv& env, const std::vector<uint32_t>& ids,
+                                   unsigned bursts, unsigned chain, uint32_t min_size, uint32_t max_size) {
+  std::vector<Allocation> map;
+  const uint32_t frame_words = env.frame_words();
+  uint32_t cursor = 16 + uint32_t(h.random_below(frame_words / 16));
+  unsigned allocations = 0;
+  for (unsigned b = 0; b < bursts && cursor < frame_words - 1; ++b) {
+    const unsigned count = 1 + unsigned(h.random_below(chain));
+    if (allocations + count > env.max_allocs()) break;
+    const unsigned profile = unsigned(h.random_below(4));
+    uint32_t words = 2;
+    for (unsigned k = 0; k < count; ++k) {
+      const uint32_t size = min_size + uint32_t(h.random_below(max_size - min_size + 1));
+      map.push_back(structure(ids[h.random_below(ids.size())], k == 0 ? cursor : kStartTimeChain, size, profile,
+                              h.random_below(2) == 0, false));
+      words += size;
+      ++allocations;
+    }
+    cursor += words + (words + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords + 24 +
+              uint32_t(h.random_below(400));
+  }
+  return map;
+}
+
+struct Plain {
+  OnuBench bench;
+  OnuUsEnv env;
+  uint32_t onu_id;
+  Plain(Harness& h, const SduSourceOptions& options)
+      : bench(h, unsigned(h.random_below(unsigned(h.width())))), env(bench, options),
+        onu_id(uint32_t(h.random_below(kOnuIdBroadcast))) {
+    bench.configure(bench.random_config(onu_id, {}), 0);
+  }
+  void profiles(Harness& h, unsigned max_repeats) {
+    std::vector<UsProfile> list;
+    for (unsigned p = 0; p < h.profiles(); ++p) list.push_back(onu_profile(h, unsigned(h.random_below(max_repeats + 1))));
+    env.set_profiles(list);
+    env.set_fec(unsigned(h.random_below(16)));
+  }
+  void lead_in(Harness& h) {
+    bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
+    bench.send_quiet();
+    bench.send_quiet();
+  }
+};
+
+SduSourceOptions plain_options(Harness& h) {
+  SduSourceOptions options;
+  options.width = unsigned(h.width());
+  options.seed = h.random();
+  return options;
+}
+
+}  // namespace
+
+// Fragment edges: the SDU that ends each answer fills the budget exactly
+// (+shape=1), leaves 4 bytes (2) or 8 bytes (3), or is larger than what is
+// left (4), and a T-CONT of 16,383-byte SDUs whose every SDU runs across
+// many allocations. +shape=0 draws sizes at random.
+HBL_TEST(onu_us_fragments) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 12));
+  SduSourceOptions options = plain_options(h);
+  options.shape = SduShape(std::min<uint64_t>(h.plusarg("shape", 0), 4));
+  options.tconts[0].max_size = 300;
+  options.tconts[0].port_ids = distinct(h, 2, 0xFFFF);
+  options.tconts[1].min_size = kMaxPli;
+  options.tconts[1].max_size = kMaxPli;
+  options.tconts[1].port_ids = distinct(h, 1, 0xFFFF);
+  options.tconts[2].max_size = 40;
+  options.tconts[2].port_ids = distinct(h, 1, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const std::vector<uint32_t> ids = distinct(h, 3, 1u << 14);
+  for (unsigned t = 0; t < 3; ++t) env.set_alloc_entry(t, ids[t], false);
+  plain.profiles(h, 2);
+  env.enable();
+
+  const unsigned chain = longest_chain(env, kSourceLatencyMax, 8);
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    env.send_map(spaced_map(h, env, ids, 2 + unsigned(h.random_below(4)), chain, 1, env.frame_words() / 100));
+  }
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_us_fragments");
+  expect_at_least(h, "sent bursts", env.stats().sent, frame_count);
+  expect_at_least(h, "rebuilt SDUs", env.stats().sdus, frame_count);
+}
+
+// Every answer runs one SDU past its budget, so the framer cuts a fragment
+// in each allocation. The packets must still equal the predictor's, cuts
+// included. SDUs are not compared, as the source does not resume a cut one.
+HBL_TEST(onu_us_budget_cut) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 8));
+  SduSourceOptions options = plain_options(h);
+  options.break_budget = true;
+  options.tconts[0].max_size = 500;
+  options.tconts[0].port_ids = distinct(h, 2, 0xFFFF);
+  options.tconts[1].max_size = 8;
+  options.tconts[1].port_ids = distinct(h, 1, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  env.set_check_sdus(false);
+  const std::vector<uint32_t> ids = distinct(h, 2, 1u << 14);
+  for (unsigned t = 0; t < 2; ++t) env.set_alloc_entry(t, ids[t], false);
+  plain.profiles(h, 2);
+  env.enable();
+
+  const unsigned chain = longest_chain(env, kSourceLatencyMax, 8);
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    env.send_map(spaced_map(h, env, ids, 1 + unsigned(h.random_below(4)), chain, 1, 300));
+  }
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_us_budget_cut");
+  expect_at_least(h, "sent bursts", env.stats().sent, frame_count);
+  expect_at_least(h, "budget cuts", env.stats().budget_cuts, frame_count);
+}
+
+// Rejected grants among sent ones: profile 3 with PROFILE_COUNT 3
+// (BAD_PROFILE), chains longer than the frame (BAD_FRAME), StartTimes too
+// early for a short RESPONSE_TIME (LATE) and bursts that touch the one
+// before (OVERLAP). No SDU request may be made for any of them.
+HBL_TEST(onu_us_rejects) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 16));
+  SduSourceOptions options = plain_options(h);
+  options.tconts[0].max_size = 200;
+  options.tconts[0].port_ids = distinct(h, 2, 0xFFFF);
+  options.tconts[1].max_size = 1500;
+  options.tconts[1].port_ids = distinct(h, 1, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const std::vector<uint32_t> ids = distinct(h, 2, 1u << 14);
+  for (unsigned t = 0; t < 2; ++t) env.set_alloc_entry(t, ids[t], false);
+  plain.profiles(h, 2);
+  env.set_profile_count(3);
+  env.set_timing(4096, 0);
+  env.enable();
+
+  const uint32_t frame_words = env.frame_words();
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map;
+    // early, then spaced, then a chain too long for the frame
+    map.push_back(structure(ids[0], uint32_t(h.random_below(600)), 20, unsigned(h.random_below(3)), true, false));
+    uint32_t cursor = frame_words / 8 + uint32_t(h.random_below(frame_words / 8));
+    for (unsigned b = 0; b < 4; ++b) {
+      const unsigned profile = unsigned(h.random_below(4));
+      const uint32_t size = 10 + uint32_t(h.random_below(frame_words / 40));
+      map.push_back(structure(ids[h.random_below(2)], cursor, size, profile, true, false));
+      const bool touch = h.random_below(3) == 0;
+      cursor += 2 + size + (size + 2 + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords +
+                (touch ? 0 : 30 + uint32_t(h.random_below(300)));
+    }
+    if (h.random_below(2) == 0) {
+      map.push_back(structure(ids[0], cursor + 40, frame_words / 2, 0, false, false));
+      map.push_back(structure(ids[1], kStartTimeChain, frame_words / 2 + 10, 0, false, false));
+    }
+    env.send_map(map);
+  }
+  env.start();
+  env.run_out();
+  env.finish();
+  env.report("onu_us_rejects");
+  expect_at_least(h, "sent bursts", env.stats().sent, frame_count);
+  expect_at_least(h, "rejected grants", env.stats().rejected, frame_count);
+}
+
+// FS-5: EQ_DELAY changed to the largest delay under traffic, every map
+// holding max_allocs allocations for the ONU with a long final burst, and
+// ISSUE_LEAD raised to the stated figure for the longest chain at 40 cycles
+// of source latency. Nothing may be dropped and every burst must be sent.
+HBL_TEST(onu_us_eqd_max) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 12));
+  SduSourceOptions options = plain_options(h);
+  options.latency_min = kSourceLatencyMax;
+  options.latency_max = kSourceLatencyMax;
+  options.tconts[0].max_size = 64;
+  options.tconts[0].port_ids = distinct(h, 1, 0xFFFF);
+  options.tconts[1].max_size = 2000;
+  options.tconts[1].port_ids = distinct(h, 1, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const std::vector<uint32_t> ids = distinct(h, 2, 1u << 14);
+  for (unsigned t = 0; t < 2; ++t) env.set_alloc_entry(t, ids[t], false);
+  plain.profiles(h, 1);
+
+  const unsigned allocs = env.max_allocs();
+  const unsigned short_chain = 2;
+  const unsigned final_chain = allocs - 3 * short_chain;
+  const uint64_t delay = 8 + 2 * uint64_t(final_chain) + uint64_t(kSourceLatencyMax) * ((final_chain + 7) / 8);
+  env.set_issue_lead(uint32_t(4096 + delay * env.upstream_bits_per_cycle()));
+  env.enable();
+
+  // three short bursts, then the rest of the allocations in one burst of
+  // about half the frame
+  const uint32_t frame_words = env.frame_words();
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map;
+    uint32_t cursor = 16;
+    for (unsigned b = 0; b < 3; ++b) {
+      for (unsigned k = 0; k < short_chain; ++k) {
+        map.push_back(structure(ids[0], k == 0 ? cursor : kStartTimeChain, 8, 0, true, false));
+      }
+      cursor += 400;
+    }
+    const uint32_t each = frame_words / 2 / final_chain;
+    for (unsigned k = 0; k < final_chain; ++k) {
+      map.push_back(structure(ids[k % 2], k == 0 ? cursor : kStartTimeChain, each, 1, k % 3 == 0, false));
+    }
+    env.send_map(map);
+  }
+  env.start();
+  const auto& frames = plain.bench.line.frames();
+  plain.bench.run_to_middle(frames[2 + frame_count / 3]);
+  env.change_eq_delay(uint32_t(h.max_eqd_frames() * kFrameBits));
+  env.run_out(uint64_t(h.max_eqd_frames() + 1) * kFrameBits / uint64_t(h.width()));
+  env.finish();
+  env.report("onu_us_eqd_max");
+  const OnuUsStats& stats = env.stats();
+  if (stats.issued != stats.descriptors || stats.sent != stats.issued) {
+    h.fail("onu_us: " + std::to_string(stats.descriptors) + " descriptors, " + std::to_string(stats.issued) +
+           " issued, " + std::to_string(stats.sent) + " sent; every burst must be sent");
+  }
+  expect_at_least(h, "descriptors", stats.descriptors, 4ull * frame_count);
+}
+
+// PLOAMu: the transmit FIFO filled to its depth and one send refused, its
+// messages sent once and in order at PLOAMu grants with the queue status
+// bit of the header, then the default message, a refill in a quiet moment,
+// IND.reserved and the dying_gasp input in the header.
+HBL_TEST(onu_us_ploam) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 16));
+  SduSourceOptions options = plain_options(h);
+  options.tconts[0].max_size = 100;
+  options.tconts[0].port_ids = distinct(h, 1, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const uint32_t id = uint32_t(h.random_below(1u << 14));
+  env.set_alloc_entry(0, id, false);
+  plain.profiles(h, 2);
+  env.set_ind(uint32_t(h.random_below(128)) << 1);
+  env.set_dying_gasp(true);
+  env.ploam_default(random_message(h, plain.onu_id));
+  const unsigned depth = env.ploam_tx_depth();
+  for (unsigned m = 0; m <= depth; ++m) env.ploam_send(random_message(h, plain.onu_id));
+  const uint32_t count = HBL_FIELD_GET(plain.bench.read(xgtc_reg(HBL_XGTC_PLOAM_TX_STATUS_OFFSET)),
+                                       HBL_XGTC_PLOAM_TX_STATUS_COUNT);
+  if (count != depth) h.fail("onu_us: PLOAM_TX_STATUS.count " + std::to_string(count) + " with the FIFO full");
+  env.enable();
+
+  const uint32_t frame_words = env.frame_words();
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map;
+    map.push_back(structure(id, frame_words / 4 + uint32_t(h.random_below(frame_words / 4)), 5, 0, true, true));
+    if (h.random_below(2) == 0) map.push_back(structure(id, frame_words - 200, 20, 1, false, false));
+    env.send_map(map);
+  }
+  env.start();
+  const auto& frames = plain.bench.line.frames();
+  plain.bench.run_to_middle(frames[2 + depth + 2]);
+  while (!env.upstream_idle()) h.run_line_cycles(16);
+  for (unsigned m = 0; m < 2; ++m) env.ploam_send(random_message(h, plain.onu_id));
+  env.run_out();
+  env.finish();
+  env.report("onu_us_ploam");
+  const uint32_t left = HBL_FIELD_GET(plain.bench.read(xgtc_reg(HBL_XGTC_PLOAM_TX_STATUS_OFFSET)),
+                                      HBL_XGTC_PLOAM_TX_STATUS_COUNT);
+  if (left != env.ploam_queued()) {
+    h.fail("onu_us: PLOAM_TX_STATUS.count " + std::to_string(left) + " at the end, model " +
+           std::to_string(env.ploam_queued()));
+  }
+  expect_at_least(h, "PLOAMu from the FIFO", env.stats().ploams_fifo, depth + 2);
+  expect_at_least(h, "default PLOAMu", env.stats().ploams_default, 1);
 }
