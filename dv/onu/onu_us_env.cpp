@@ -143,6 +143,7 @@ void OnuUsEnv::fail(const std::string& what) const {
 // configuration
 
 void OnuUsEnv::set_alloc_entry(unsigned index, uint32_t alloc_id, bool random_delay, bool valid) {
+  if (h.line_reset()) return;
   if (index >= alloc_ids_) h.fatal("onu_us: Alloc-ID entry " + std::to_string(index));
   bench.write(xgtc_reg(HBL_XGTC_ALLOC_ENTRY_OFFSET(index)),
               HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_ALLOC_ID, alloc_id) |
@@ -168,21 +169,26 @@ void OnuUsEnv::set_profiles(const std::vector<UsProfile>& profiles) {
     bench.write(HBL_PROFILE_BANK_OFFSET, HBL_PROFILE_BANK_COMMIT_MASK);
   }
   for (unsigned p = 0; p < build_.profiles && p < profiles.size(); ++p) config_.profiles[p] = profiles[p];
+  profiles_ = profiles;
+  profiles_set_ = true;
 }
 
 void OnuUsEnv::set_fec(unsigned mask) {
   bench.write(xgtc_reg(HBL_XGTC_FEC_CTRL_OFFSET), mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK);
   expect.set_fec(mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK);
+  fec_ = mask;
 }
 
 void OnuUsEnv::set_random_range(uint32_t range) {
   bench.write(xgtc_reg(HBL_XGTC_RANDOM_DELAY_OFFSET), range & HBL_XGTC_RANDOM_DELAY_RANGE_MASK);
   expect.set_random_range(range);
+  random_range_ = range;
 }
 
 void OnuUsEnv::set_random_seed(uint32_t seed) {
   bench.write(xgtc_reg(HBL_XGTC_RANDOM_SEED_OFFSET), seed);
   expect.set_random_seed(seed);
+  random_seed_ = seed;
 }
 
 void OnuUsEnv::set_timing(uint32_t response, uint32_t eq_delay) {
@@ -190,6 +196,8 @@ void OnuUsEnv::set_timing(uint32_t response, uint32_t eq_delay) {
   bench.write(HBL_EQ_DELAY_OFFSET, eq_delay);
   response_.clear(us_response_stored(response));
   eq_delay_.clear(us_eq_delay_stored(build_, eq_delay));
+  response_written_ = response;
+  eq_delay_written_ = eq_delay;
 }
 
 void OnuUsEnv::change_eq_delay(uint32_t eq_delay) {
@@ -199,11 +207,13 @@ void OnuUsEnv::change_eq_delay(uint32_t eq_delay) {
   record.done_edge = h.line_cycle();
   record.value = us_eq_delay_stored(build_, eq_delay);
   eq_delay_.write(record);
+  eq_delay_written_ = eq_delay;
 }
 
 void OnuUsEnv::set_profile_count(uint32_t value) {
   bench.write(HBL_PROFILE_COUNT_OFFSET, value);
   config_.profile_count = us_profile_count_stored(build_, value);
+  profile_count_written_ = value;
 }
 
 void OnuUsEnv::set_laser(unsigned lead, unsigned lag) {
@@ -212,14 +222,17 @@ void OnuUsEnv::set_laser(unsigned lead, unsigned lag) {
   bench.write(HBL_LASER_CTRL_OFFSET, value);
   config_.lead = HBL_FIELD_GET(value, HBL_LASER_CTRL_LEAD);
   config_.lag = HBL_FIELD_GET(value, HBL_LASER_CTRL_LAG);
+  laser_written_ = value;
 }
 
 void OnuUsEnv::set_issue_lead(uint32_t value) {
   bench.write(HBL_ISSUE_LEAD_OFFSET, value);
   config_.issue_lead = us_issue_lead_stored(value);
+  issue_lead_written_ = value;
 }
 
 void OnuUsEnv::set_ind(uint32_t value) {
+  ind_written_ = value;
   bench.write(xgtc_reg(HBL_XGTC_IND_OFFSET), value);
   ind_ = value & (HBL_XGTC_IND_DYING_GASP_MASK | HBL_XGTC_IND_RESERVED_MASK);
 }
@@ -227,6 +240,7 @@ void OnuUsEnv::set_ind(uint32_t value) {
 void OnuUsEnv::enable() {
   bench.write(HBL_US_CTRL_OFFSET, HBL_US_CTRL_ENABLE_MASK);
   config_.enable = true;
+  config_enable_ = true;
 }
 
 void OnuUsEnv::ploam_send(const PloamMessage& message) {
@@ -246,7 +260,9 @@ void OnuUsEnv::ploam_default(const PloamMessage& message) {
     bench.write(xgtc_reg(HBL_XGTC_PLOAM_TX_DATA_OFFSET(k)), word);
   }
   bench.write(xgtc_reg(HBL_XGTC_PLOAM_TX_CTRL_OFFSET), HBL_XGTC_PLOAM_TX_CTRL_DEFAULT_MASK);
+  default_written_ = message;
   ploam_default_ = message;
+  default_set_ = true;
 }
 
 // stimulus
@@ -256,7 +272,7 @@ const TxFrame& OnuUsEnv::send_map(const std::vector<Allocation>& map) {
   spec.bwmap = map;
   const uint64_t index = bench.line.frames().size();
   const TxFrame& sent = bench.send(build_frame(spec));
-  expect.map(index, sent.spec.sfc, map, expected_);
+  maps_[index] = map;
   last_map_ = index;
   return sent;
 }
@@ -290,24 +306,43 @@ void OnuUsEnv::compute_arrivals() {
     arrival.psync_edge = uint64_t(start_cycle_) + bench.serdes.word_of(frame.line_bit);
     arrival.arrival = int64_t(arrival.psync_edge) * width + bench.serdes.offset_of(frame.line_bit);
     arrival.sfc = frame.spec.sfc;
-    // confirm count 1: the first frame is the candidate, the ones after it in sync
-    arrival.in_sync = !arrivals_.empty();
     arrivals_.push_back(arrival);
   }
+}
+
+// With the confirm count of 1 the first frame after the start or a line
+// reset is the candidate and the ones after it are in sync. A map is
+// delivered only from a frame in sync.
+void OnuUsEnv::frame_arrived(size_t index) {
+  Arrival& arrival = arrivals_[index];
+  arrival.epoch = epoch_;
+  if (h.line_reset()) return;
+  if (candidate_) {
+    candidate_ = false;
+    return;
+  }
+  arrival.in_sync = true;
+  const auto map = maps_.find(index);
+  if (map == maps_.end()) return;
+  expect.map(index, arrival.sfc, map->second, expected_);
+  maps_.erase(map);
 }
 
 void OnuUsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
   if (start_cycle_ < 0 && bench.serdes.started() && bench.serdes.words_since_start() == 0) {
     start_cycle_ = int64_t(cycle);
   }
-  if (start_cycle_ >= 0) compute_arrivals();
+  if (start_cycle_ >= 0) {
+    compute_arrivals();
+    while (arrived_ < arrivals_.size() && arrivals_[arrived_].psync_edge <= cycle) frame_arrived(arrived_++);
+  }
   inner_rx_(cycle, data, sd);
 }
 
 UsFrameTable OnuUsEnv::table_at(uint64_t edge) const {
   UsFrameTable table(build_.table_frames());
   for (const Arrival& arrival : arrivals_) {
-    if (!arrival.in_sync || arrival.psync_edge >= edge) continue;
+    if (!arrival.in_sync || arrival.epoch != epoch_ || arrival.psync_edge >= edge) continue;
     UsFrameTiming timing;
     timing.sfc = arrival.sfc;
     timing.psync_edge = arrival.psync_edge;
@@ -781,7 +816,7 @@ void OnuUsEnv::finish() {
       }
     }
     // with no burst lost the source's own record must agree
-    if (stats_.sent == stats_.bursts_checked) {
+    if (stats_.sent == stats_.bursts_checked && !lost_any_) {
       const std::vector<Sdu>& given = source.completed(t);
       bool same = given.size() == seen.size();
       for (size_t i = 0; same && i < given.size(); ++i) {
@@ -793,6 +828,84 @@ void OnuUsEnv::finish() {
       }
     }
   }
+}
+
+// line reset
+
+bool OnuUsEnv::in_burst() const {
+  const int64_t now = scheduler_.timing().tau(int64_t(h.line_cycle()));
+  for (const Burst& burst : bursts_) {
+    if (burst.verdict.plan.u0 <= now && now <= burst.verdict.plan.u1) return true;
+  }
+  return false;
+}
+
+bool OnuUsEnv::mid_answer() const {
+  const auto& answers = source.answers();
+  for (size_t i = answers.size(); i-- > 0 && i + 16 > answers.size();) {
+    if (answers[i].first_offered != 0 && !answers[i].delivered && !answers[i].dropped) return true;
+  }
+  return false;
+}
+
+uint64_t OnuUsEnv::frame_position() const {
+  uint64_t last = 0;
+  for (size_t i = 0; i < arrived_; ++i) last = arrivals_[i].psync_edge;
+  return h.line_cycle() - last;
+}
+
+void OnuUsEnv::line_reset(unsigned cycles) {
+  h.set_line_reset(true);
+  source.line_reset();
+  olt.drop_partial();
+  sdus_open_valid_.fill(false);
+  lost_any_ = true;
+  stats_.bursts_lost += bursts_.size();
+  pending_.clear();
+  bursts_.clear();
+  requests_.clear();
+  expected_.clear();
+  ploam_fifo_.clear();
+  scheduler_.reset();
+  last_verdict_edge_ = -1;
+  ++epoch_;
+  candidate_ = true;
+  h.run_line_cycles(cycles);
+  h.set_line_reset(false);
+
+  // line-domain registers are back at reset
+  const std::vector<BwmapExpect::Entry> entries = expect.table();
+  expect.line_reset();
+  config_ = UsConfig();
+  config_.profile_count = build_.profiles;
+  response_.clear(HBL_RESPONSE_TIME_RESET);
+  eq_delay_.clear(0);
+  ind_ = 0;
+  ploam_default_ = PloamMessage{};
+  h.run_line_cycles(16);
+  h.run_pclk_cycles(16);
+  for (unsigned i = 0; i < entries.size(); ++i) {
+    if (entries[i].valid) set_alloc_entry(i, entries[i].alloc_id, entries[i].random_delay);
+  }
+  write_config();
+}
+
+void OnuUsEnv::write_config() {
+  bench.write(xgtc_reg(HBL_XGTC_ONU_ID_OFFSET), HBL_FIELD_SET(HBL_XGTC_ONU_ID_ONU_ID, bench.config.onu_id) |
+                                                    HBL_FIELD_SET(HBL_XGTC_ONU_ID_VALID, bench.config.onu_id_valid));
+  if (profiles_set_) set_profiles(profiles_);
+  if (profile_count_written_ != 0) set_profile_count(profile_count_written_);
+  set_fec(fec_);
+  set_random_range(random_range_);
+  set_random_seed(random_seed_);
+  set_timing(response_written_, eq_delay_written_);
+  bench.write(HBL_LASER_CTRL_OFFSET, laser_written_);
+  config_.lead = HBL_FIELD_GET(laser_written_, HBL_LASER_CTRL_LEAD);
+  config_.lag = HBL_FIELD_GET(laser_written_, HBL_LASER_CTRL_LAG);
+  set_issue_lead(issue_lead_written_);
+  set_ind(ind_written_);
+  if (default_set_) ploam_default(default_written_);
+  if (config_enable_) enable();
 }
 
 void OnuUsEnv::report(const std::string& what) const {

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -81,6 +82,7 @@ struct OnuUsStats {
   uint64_t sdus = 0;
   uint64_t start_ref_before_frame = 0;  // preamble begun before its upstream frame
   uint64_t budget_cuts = 0;
+  uint64_t bursts_lost = 0;  // unfinished at a line reset
 };
 
 // Upstream checks of hbl_onu: descriptors against the bandwidth map rules,
@@ -129,12 +131,22 @@ class OnuUsEnv {
   // upstream bits per line cycle
   unsigned upstream_bits_per_cycle() const { return build_.width / build_.ratio(); }
 
-  // a frame with the given map and idle XGEM fill, its bursts predicted
+  // a frame with the given map and idle XGEM fill; its bursts are predicted
+  // when its PSync arrives, from the state of the tables then
   const TxFrame& send_map(const std::vector<Allocation>& map);
   void start();
   // runs until every frame is on the line and every burst has ended
   void run_out(uint64_t extra_cycles = 0);
   void finish();
+  // A line reset of `cycles` edges at the current edge. Everything in flight
+  // is dropped on both sides, and the configuration is written again. Call
+  // it well clear of the next PSync, so that the rewrite is done before it.
+  void line_reset(unsigned cycles);
+  // a burst's bits are on the line, or an SDU answer is being taken
+  bool in_burst() const;
+  bool mid_answer() const;
+  // line edges since the last PSync
+  uint64_t frame_position() const;
   void report(const std::string& what) const;
 
   // the stated rules allow UNDERRUN in the run
@@ -156,6 +168,7 @@ class OnuUsEnv {
     int64_t arrival = 0;
     uint64_t sfc = 0;
     bool in_sync = false;
+    uint64_t epoch = 0;
   };
   struct Pending {
     ExpectedBurst burst;
@@ -193,6 +206,8 @@ class OnuUsEnv {
   void on_inputs(uint64_t cycle, LineInputs& in);
   void on_outputs(const LineOutputs& out);
   void compute_arrivals();
+  void frame_arrived(size_t index);
+  void write_config();
   UsFrameTable table_at(uint64_t edge) const;
   void take_descriptor(const LineOutputs& out);
   void advance_head(const LineOutputs& out);
@@ -222,6 +237,26 @@ class OnuUsEnv {
   int64_t start_cycle_ = -1;
   std::vector<Arrival> arrivals_;
   size_t arrived_ = 0;
+  std::map<size_t, std::vector<Allocation>> maps_;
+  uint64_t epoch_ = 0;  // line resets so far
+  bool candidate_ = true;  // the next frame seen is the sync candidate
+  bool lost_any_ = false;
+
+  // configuration as written, for the rewrite after a line reset
+  std::vector<UsProfile> profiles_;
+  bool profiles_set_ = false;
+  unsigned fec_ = 0;
+  uint32_t random_range_ = 0;
+  uint32_t random_seed_ = 1;
+  uint32_t response_written_ = HBL_RESPONSE_TIME_RESET;
+  uint32_t eq_delay_written_ = 0;
+  uint32_t laser_written_ = HBL_LASER_CTRL_RESET;
+  uint32_t issue_lead_written_ = HBL_ISSUE_LEAD_RESET;
+  uint32_t profile_count_written_ = 0;
+  bool default_set_ = false;
+  PloamMessage default_written_{};
+  uint32_t ind_written_ = 0;
+  bool config_enable_ = false;
 
   size_t last_map_ = 0;  // line frame of the last map
   std::deque<ExpectedBurst> expected_;
