@@ -758,6 +758,9 @@ void OnuUsEnv::retire() {
 }
 
 void OnuUsEnv::on_outputs(const LineOutputs& out) {
+  if (h.line_reset() && (out.link.sdu_req_valid || out.link.s_sdu_tready)) {
+    fail("sdu_req_valid or s_sdu_tready high at edge " + std::to_string(out.cycle) + " in a line reset");
+  }
   if (h.line_reset() || !started_) return;
   const uint64_t edge = out.cycle;
   take_descriptor(out);
@@ -793,7 +796,7 @@ void OnuUsEnv::finish() {
   }
   if (!requests_.empty()) fail(std::to_string(requests_.size()) + " allocations of issued bursts never requested");
   for (const SduAnswer& answer : source.answers()) {
-    if (!answer.delivered) {
+    if (!answer.delivered && !answer.dropped) {
       fail("the answer to request " + std::to_string(answer.sequence) + " was not taken to its TLAST");
       break;
     }

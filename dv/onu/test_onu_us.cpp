@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -646,4 +647,100 @@ HBL_TEST(onu_us_ploam) {
   }
   expect_at_least(h, "PLOAMu from the FIFO", env.stats().ploams_fifo, depth + 2);
   expect_at_least(h, "default PLOAMu", env.stats().ploams_default, 1);
+}
+
+// Line resets under upstream traffic: one while a burst is on the line and
+// one while the source is answering. Both sides drop what is in flight, the
+// configuration is written again, and every burst after the resync must be
+// as predicted, with the SDUs of sent bursts rebuilt.
+HBL_TEST(onu_us_line_reset) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 14));
+  SduSourceOptions options = plain_options(h);
+  options.tconts[0].max_size = 300;
+  options.tconts[0].port_ids = distinct(h, 2, 0xFFFF);
+  options.tconts[1].max_size = 3000;
+  options.tconts[1].port_ids = distinct(h, 1, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const std::vector<uint32_t> ids = distinct(h, 2, 1u << 14);
+  for (unsigned t = 0; t < 2; ++t) env.set_alloc_entry(t, ids[t], false);
+  plain.profiles(h, 2);
+  env.set_ind(uint32_t(h.random_below(128)) << 1);
+  env.ploam_default(random_message(h, plain.onu_id));
+  env.enable();
+
+  const unsigned chain = longest_chain(env, kSourceLatencyMax, 4);
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map = spaced_map(h, env, ids, 6, chain, 20, env.frame_words() / 40);
+    if (!map.empty()) map.front().ploamu = h.random_below(3) == 0;
+    env.send_map(map);
+  }
+  env.start();
+
+  // each reset well inside a frame, so that the rewrite ends before the
+  // next PSync
+  const uint64_t frame_edges = kFrameBits / uint64_t(h.width());
+  auto reset_when = [&](const char* what, std::function<bool()> ready, uint64_t from_frame) {
+    plain.bench.run_to_middle(plain.bench.line.frames()[from_frame]);
+    const uint64_t limit = h.line_cycle() + 4 * frame_edges;
+    while (h.line_cycle() < limit) {
+      const uint64_t position = env.frame_position();
+      if (ready() && position > 200 && position + 4000 < frame_edges) break;
+      h.run_line_cycles(1);
+    }
+    if (h.line_cycle() >= limit) {
+      h.fail(std::string("onu_us: no line reset ") + what);
+      return;
+    }
+    std::printf("onu_us_line_reset: line reset %s at edge %llu\n", what,
+                static_cast<unsigned long long>(h.line_cycle()));
+    env.line_reset(20);
+  };
+  reset_when("in mid-burst", [&]() { return env.in_burst(); }, 4);
+  reset_when("in mid-answer", [&]() { return env.mid_answer(); }, 2 + frame_count / 2);
+
+  env.run_out();
+  env.finish();
+  env.report("onu_us_line_reset");
+  expect_at_least(h, "bursts cut by a reset", env.stats().bursts_lost, 2);
+  expect_at_least(h, "sent bursts", env.stats().sent, frame_count);
+}
+
+// APB resets under upstream traffic: the line domain keeps its
+// configuration, so every burst goes on as predicted.
+HBL_TEST(onu_us_apb_reset) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 10));
+  SduSourceOptions options = plain_options(h);
+  options.tconts[0].max_size = 600;
+  options.tconts[0].port_ids = distinct(h, 2, 0xFFFF);
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const uint32_t id = uint32_t(h.random_below(1u << 14));
+  env.set_alloc_entry(0, id, false);
+  plain.profiles(h, 2);
+  env.ploam_default(random_message(h, plain.onu_id));
+  env.enable();
+
+  const unsigned chain = longest_chain(env, kSourceLatencyMax, 4);
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    std::vector<Allocation> map = spaced_map(h, env, {id}, 5, chain, 10, env.frame_words() / 50);
+    if (!map.empty()) map.front().ploamu = h.random_below(2) == 0;
+    env.send_map(map);
+  }
+  env.start();
+  const auto& frames = plain.bench.line.frames();
+  for (unsigned r = 0; r < 3; ++r) {
+    plain.bench.run_to_middle(frames[3 + r * frame_count / 3]);
+    while (!env.in_burst()) h.run_line_cycles(1);
+    h.set_apb_reset(true);
+    h.run_pclk_cycles(8 + h.random_below(32));
+    h.set_apb_reset(false);
+    h.run_pclk_cycles(4);
+  }
+  env.run_out();
+  env.finish();
+  env.report("onu_us_apb_reset");
+  expect_at_least(h, "sent bursts", env.stats().sent, frame_count);
 }
