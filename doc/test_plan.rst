@@ -304,8 +304,8 @@ Framing sublayer
 
 The subsystem tests drive ``hbl_onu`` through the same C++ harness, built
 around the testbench ``dv/onu/tb_onu.sv`` under the build names
-``onu_xgspon_w64`` and ``onu_xgpon_w32``. The testbench ties the SDU source
-ports idle and asserts that the subsystem never requests them. The line
+``onu_xgspon_w64`` and ``onu_xgpon_w32``. The SDU source ports reach the
+harness, which leaves them idle in the downstream tests. The line
 carries XGTC frames built by the model's OLT side. The PHY model predicts
 what the PHY delivers, and the framing sublayer model (``OnuPredictor``)
 predicts the XGEM stream, the PLOAM receive FIFO, the counters and the
@@ -409,8 +409,46 @@ checks the following:
        StartTimes from 0 to the last word, ONU-ID unassigned, the default
        PLOAM message, ``RANDOM_DELAY.range`` 48 (``_wide``: 65,535)
 
-Line resets, flushes, budget cuts and the equalization-delay change under
-traffic are not yet run through the subsystem.
+   * - ``onu_us_fragments_*``
+     - bursts of up to 8 allocations for three T-CONTs, one of them of
+       16,383-byte SDUs that each run across many allocations, with the SDU
+       that ends each answer drawn at random, filling the budget exactly
+       (``_exact``), leaving 4 bytes (``_leave4``) or 8 bytes (``_leave8``),
+       or larger than what is left (``_larger``)
+   * - ``onu_us_budget_cut_*``
+     - every answer runs one SDU past its budget, so a fragment is cut in
+       every allocation; packets are compared, SDUs are not
+   * - ``onu_us_rejects_*``
+     - BAD_PROFILE (profile 3 with ``PROFILE_COUNT`` 3), BAD_FRAME (a chain
+       longer than the frame), LATE (StartTimes below 600 with a
+       ``RESPONSE_TIME`` of 4,096) and OVERLAP (bursts that touch) among
+       sent bursts
+   * - ``onu_us_eqd_max_*``
+     - ``EQ_DELAY`` changed under traffic to the largest delay, every map
+       holding ``max_allocs`` allocations with a final burst of half the
+       frame, ``ISSUE_LEAD`` at the stated figure for that chain at 40
+       cycles: every burst sent
+   * - ``onu_us_ploam_*``
+     - the PLOAM transmit FIFO filled to its depth with one send refused
+       (``PLOAM_TX_STATUS.count``), sent in order with the queue status bit,
+       then the default message, a refill while no packet is being built,
+       ``IND.reserved`` and the ``dying_gasp`` input
+   * - ``onu_us_line_reset_*``
+     - a line reset while a burst is on the line and one while the source
+       answers, the configuration written again, every later burst checked
+   * - ``onu_us_apb_reset_*``
+     - three APB resets while bursts are on the line, with no effect on them
+   * - ``onu_us_flush_*``
+     - a loss of signal while a burst is on the line and one while grants
+       wait for their issue: FLUSHED verdicts with no SDU request, ABANDONED
+       bursts whose packets are still built in full; ``_underrun`` adds
+       UNDERRUN with ``ISSUE_LEAD`` at its floor and chains of up to 12
+
+After a loss of signal the checks are looser until the resync. A grant of a
+frame from before the loss may get any rejection, and a burst whose window
+was open may be abandoned, with any ``tx_en`` and ``tx_data`` in its window
+from the loss on. The parameter-range builds are not run through the
+subsystem.
 
 Unit testbenches and proofs
 ---------------------------

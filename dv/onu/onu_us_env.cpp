@@ -317,6 +317,7 @@ void OnuUsEnv::frame_arrived(size_t index) {
   Arrival& arrival = arrivals_[index];
   arrival.epoch = epoch_;
   if (h.line_reset()) return;
+  if (loss_ && arrival.psync_edge >= loss_edge_ && arrival.psync_edge <= loss_end_edge_) return;
   if (candidate_) {
     candidate_ = false;
     return;
@@ -441,6 +442,21 @@ void OnuUsEnv::handle_response(const LineOutputs& out) {
       head.edge_known = true;
       head.verdict.edge = edge;
     }
+    // a grant of a frame from before a loss may be flushed, or find no
+    // frame once the table has been dropped
+    const bool stale = loss_ && arrivals_[head.burst.frame].psync_edge < loss_edge_;
+    if (stale && response.status != UsStatus::kIssued) {
+      if (response.tag != head.burst.grant.tag) {
+        fail("verdict tag " + std::to_string(response.tag) + " for " + head.burst.grant.text());
+      }
+      if (response.status == UsStatus::kFlushed) ++stats_.flushed;
+      else ++stats_.stale_rejected;
+      ++stats_.rejected;
+      last_verdict_edge_ = int64_t(edge);
+      pending_.pop_front();
+      return;
+    }
+    if (stale) head.verdict.edge = edge;
     const UsVerdict& expected = head.verdict;
     std::string faults;
     if (response.tag != head.burst.grant.tag) faults += " tag " + std::to_string(response.tag);
@@ -502,7 +518,8 @@ void OnuUsEnv::handle_response(const LineOutputs& out) {
   if (response.tag != found->verdict.plan.grant.tag) {
     fail("outcome tag " + std::to_string(response.tag) + " for " + found->verdict.plan.grant.text());
   }
-  if (edge <= found->window_end_edge || !found->packet_done || edge <= found->tlast_edge) {
+  const bool early_abandon = found->at_loss && response.status == UsStatus::kAbandoned;
+  if ((edge <= found->window_end_edge && !early_abandon) || !found->packet_done || edge <= found->tlast_edge) {
     fail(std::string("outcome ") + us_status_name(response.status) + " for " + found->verdict.plan.grant.text() +
          " at edge " + std::to_string(edge) + " before its window and its packet ended");
   }
@@ -584,6 +601,7 @@ void OnuUsEnv::check_transmit(const LineOutputs& out) {
   const int64_t top = base + int64_t(width) - 1;
   uint64_t en_expected = 0;
   uint64_t data_allowed = 0;
+  uint64_t free = 0;  // windows cut by a loss
   for (Burst& burst : bursts_) {
     if (burst.window_done) continue;
     const UsBurstPlan& plan = burst.verdict.plan;
@@ -591,8 +609,12 @@ void OnuUsEnv::check_transmit(const LineOutputs& out) {
     if (plan.window_last() < base) continue;
     const uint64_t en_mask = span_mask(base, width, plan.window_first(), plan.window_last());
     const uint64_t data_mask = span_mask(base, width, plan.u0, plan.u1);
-    en_expected |= en_mask;
-    data_allowed |= data_mask;
+    if (burst.at_loss && out.cycle >= loss_edge_) {
+      free |= en_mask;
+    } else {
+      en_expected |= en_mask;
+      data_allowed |= data_mask;
+    }
     if (data_mask) {
       const int64_t lo = std::max(base, plan.u0);
       const int64_t hi = std::min(top, plan.u1);
@@ -601,9 +623,9 @@ void OnuUsEnv::check_transmit(const LineOutputs& out) {
       burst.seen.overwrite(uint64_t(lo - plan.u0), count == 64 ? value : value & ((uint64_t(1) << count) - 1),
                            count);
     }
-    if ((out.tx_en ^ en_expected) & en_mask) burst.en_faults = true;
+    if (!(burst.at_loss && out.cycle >= loss_edge_) && ((out.tx_en ^ en_expected) & en_mask)) burst.en_faults = true;
   }
-  if (out.tx_en != en_expected || (out.tx_data & ~data_allowed) != 0) {
+  if ((out.tx_en & ~free) != en_expected || (out.tx_data & ~(data_allowed | free)) != 0) {
     if (++tx_faults_ <= 10) {
       fail("transmit word at edge " + std::to_string(out.cycle) + " (upstream bits " + std::to_string(base) + " to " +
            std::to_string(top) + "): tx_en " + hex(out.tx_en) + " expected " + hex(en_expected) + ", tx_data " +
@@ -694,6 +716,12 @@ void OnuUsEnv::finalize(Burst& burst) {
 
   // the line bits against the burst built from the packet taken
   const UsPayloadResult payload = us_evaluate_payload(scheduler_.timing(), plan, burst.packet);
+  if (burst.at_loss && burst.outcome == UsStatus::kAbandoned) {
+    ++stats_.abandoned;
+    olt.drop_partial();
+    if (check_sdus_) expect_sdus(burst, false);
+    return;
+  }
   if (burst.outcome != payload.outcome) {
     fail(std::string("outcome ") + us_status_name(burst.outcome) + " for " + grant.text() + ", expected " +
          us_status_name(payload.outcome) + " (first zeroed word " + std::to_string(payload.first_zeroed) + ")");
@@ -770,7 +798,8 @@ void OnuUsEnv::on_outputs(const LineOutputs& out) {
   if (out.link.rsp_valid) handle_response(out);
   if (!pending_.empty()) {
     Pending& head = pending_.front();
-    if (head.edge_known && head.verdict.edge < edge && !head.missing_reported) {
+    const bool stale = loss_ && arrivals_[head.burst.frame].psync_edge < loss_edge_;
+    if (!stale && head.edge_known && head.verdict.edge < edge && !head.missing_reported) {
       head.missing_reported = true;
       fail("no verdict at edge " + std::to_string(head.verdict.edge) + " for " + head.burst.grant.text() +
            ", expected " + us_status_name(head.verdict.status));
@@ -831,6 +860,23 @@ void OnuUsEnv::finish() {
       }
     }
   }
+}
+
+// loss of signal
+
+void OnuUsEnv::signal_loss(uint64_t words) {
+  const uint64_t first = bench.serdes.words_since_start() + 2;
+  bench.serdes.add_loss(first, words, Serdes::Loss::kSdLow);
+  loss_ = true;
+  loss_edge_ = uint64_t(start_cycle_) + first;
+  loss_end_edge_ = loss_edge_ + words;
+  lost_any_ = true;
+  scheduler_.flush();
+  for (Burst& burst : bursts_) {
+    if (!burst.window_done) burst.at_loss = true;
+  }
+  ++epoch_;
+  candidate_ = true;
 }
 
 // line reset
@@ -917,10 +963,12 @@ void OnuUsEnv::report(const std::string& what) const {
               " UNDERRUN %" PRIu64 " ABANDONED %" PRIu64 "; %" PRIu64 " bursts checked, %" PRIu64 " exact, %" PRIu64
               " through the OLT receiver; %" PRIu64 " allocations, %" PRIu64 " DBRu, %" PRIu64 " SDU requests, %" PRIu64
               " SDUs rebuilt; PLOAMu %" PRIu64 " from the FIFO, %" PRIu64 " default; %" PRIu64
-              " preambles before their frame start; %" PRIu64 " budget cuts\n",
+              " preambles before their frame start; %" PRIu64 " budget cuts; %" PRIu64 " FLUSHED, %" PRIu64
+              " rejected after a loss, %" PRIu64 " bursts cut by a line reset\n",
               what.c_str(), s.descriptors, s.issued, s.rejected, s.sent, s.underrun, s.abandoned, s.bursts_checked,
               s.bursts_exact, s.bursts_received, s.allocations, s.dbrus, s.requests, s.sdus, s.ploams_fifo,
-              s.ploams_default, s.start_ref_before_frame, s.budget_cuts);
+              s.ploams_default, s.start_ref_before_frame, s.budget_cuts, s.flushed, s.stale_rejected,
+              s.bursts_lost);
 }
 
 UsProfile onu_profile(Harness& h, unsigned repeats) {

@@ -83,6 +83,8 @@ struct OnuUsStats {
   uint64_t start_ref_before_frame = 0;  // preamble begun before its upstream frame
   uint64_t budget_cuts = 0;
   uint64_t bursts_lost = 0;  // unfinished at a line reset
+  uint64_t flushed = 0;
+  uint64_t stale_rejected = 0;  // BAD_FRAME or other rejection after a loss
 };
 
 // Upstream checks of hbl_onu: descriptors against the bandwidth map rules,
@@ -142,6 +144,12 @@ class OnuUsEnv {
   // is dropped on both sides, and the configuration is written again. Call
   // it well clear of the next PSync, so that the rewrite is done before it.
   void line_reset(unsigned cycles);
+  // A loss of signal of `words` line words from the next word on, which
+  // flushes the PHY. Grants of frames from before it may then be FLUSHED or
+  // BAD_FRAME instead of their verdict, and bursts whose window had not
+  // ended may be ABANDONED, with any tx_en and tx_data in their window from
+  // the loss on. Their packets must still be built in full.
+  void signal_loss(uint64_t words);
   // a burst's bits are on the line, or an SDU answer is being taken
   bool in_burst() const;
   bool mid_answer() const;
@@ -194,6 +202,7 @@ class OnuUsEnv {
     UsStatus outcome = UsStatus::kSent;
     bool length_mismatch = false;
     bool finalized = false;
+    bool at_loss = false;  // window open at a loss of signal
   };
   struct Request {
     uint64_t ordinal;
@@ -241,6 +250,9 @@ class OnuUsEnv {
   uint64_t epoch_ = 0;  // line resets so far
   bool candidate_ = true;  // the next frame seen is the sync candidate
   bool lost_any_ = false;
+  bool loss_ = false;
+  uint64_t loss_edge_ = 0;
+  uint64_t loss_end_edge_ = 0;
 
   // configuration as written, for the rewrite after a line reset
   std::vector<UsProfile> profiles_;

@@ -74,6 +74,9 @@ void expect_at_least(Harness& h, const std::string& what, uint64_t seen, uint64_
 // is checked, and every SDU is rebuilt by the OLT receiver.
 HBL_TEST(onu_us_random) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 200));
+  // the builds with few grants take fewer bursts a frame, as the model
+  // keeps clear of a full descriptor FIFO
+  const unsigned most = unsigned(h.plusarg("bursts", 8));
   OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
   SduSourceOptions options;
   options.width = unsigned(h.width());
@@ -122,7 +125,7 @@ HBL_TEST(onu_us_random) {
   for (unsigned f = 0; f < frame_count; ++f) {
     std::vector<Allocation> map;
     uint32_t cursor = uint32_t(h.random_below(frame_words / 8));
-    const unsigned bursts = unsigned(h.random_below(h.random_below(4) == 0 ? 9 : 5));
+    const unsigned bursts = std::min(most, unsigned(h.random_below(h.random_below(4) == 0 ? 9 : 5)));
     unsigned allocations = 0;
     for (unsigned b = 0; b < bursts && cursor < frame_words - 1; ++b) {
       if (h.random_below(3) == 0) {
@@ -743,4 +746,71 @@ HBL_TEST(onu_us_apb_reset) {
   env.finish();
   env.report("onu_us_apb_reset");
   expect_at_least(h, "sent bursts", env.stats().sent, frame_count);
+}
+
+// Losses of signal under upstream traffic: one while a burst is on the line
+// and one while grants wait for their issue. Grants of earlier frames are
+// FLUSHED (or BAD_FRAME) with no SDU request, bursts in progress may be
+// ABANDONED with their packets still built in full, and after the resync
+// every burst is as predicted. +underrun=1 also sets ISSUE_LEAD to its
+// floor with long chains of short allocations and a slow source, so UNDERRUN
+// mixes in.
+HBL_TEST(onu_us_flush) {
+  const unsigned frame_count = unsigned(h.plusarg("frames", 14));
+  const bool underrun = h.plusarg("underrun", 0) != 0;
+  SduSourceOptions options = plain_options(h);
+  if (underrun) options.latency_min = kSourceLatencyMax;
+  options.latency_max = kSourceLatencyMax;
+  options.tconts[0].max_size = 300;
+  options.tconts[0].port_ids = distinct(h, 2, 0xFFFF);
+  options.tconts[1].max_size = 8;
+  options.tconts[1].port_ids = distinct(h, 1, 0xFFFF);
+  options.tconts[1].backlog = 2000;
+  Plain plain(h, options);
+  OnuUsEnv& env = plain.env;
+  const std::vector<uint32_t> ids = distinct(h, 2, 1u << 14);
+  for (unsigned t = 0; t < 2; ++t) env.set_alloc_entry(t, ids[t], false);
+  plain.profiles(h, 2);
+  env.ploam_default(random_message(h, plain.onu_id));
+  if (underrun) {
+    env.set_issue_lead(kIssueLeadMin);
+    env.set_underrun_allowed(true);
+  }
+  env.enable();
+
+  const unsigned chain = underrun ? 12 : longest_chain(env, kSourceLatencyMax, 4);
+  plain.lead_in(h);
+  for (unsigned f = 0; f < frame_count; ++f) {
+    // short allocations use up the requests made ahead, so the ninth waits
+    const uint32_t smallest = underrun ? 1 : 20;
+    const uint32_t largest = underrun ? 3 : env.frame_words() / 40;
+    env.send_map(spaced_map(h, env, ids, 6, chain, smallest, largest));
+  }
+  env.start();
+
+  const uint64_t frame_edges = kFrameBits / uint64_t(h.width());
+  auto loss_when = [&](const char* what, std::function<bool()> ready, uint64_t from_frame) {
+    plain.bench.run_to_middle(plain.bench.line.frames()[from_frame]);
+    const uint64_t limit = h.line_cycle() + 4 * frame_edges;
+    while (h.line_cycle() < limit) {
+      const uint64_t position = env.frame_position();
+      if (ready() && position > 2000 && position + 4000 < frame_edges) break;
+      h.run_line_cycles(1);
+    }
+    if (h.line_cycle() >= limit) {
+      h.fail(std::string("onu_us: no loss of signal ") + what);
+      return;
+    }
+    std::printf("onu_us_flush: loss of signal %s at edge %llu\n", what, static_cast<unsigned long long>(h.line_cycle()));
+    env.signal_loss(500);
+  };
+  loss_when("in mid-burst", [&]() { return env.in_burst(); }, 4);
+  loss_when("with grants waiting", [&]() { return !env.upstream_idle(); }, 2 + frame_count / 2);
+
+  env.run_out();
+  env.finish();
+  env.report("onu_us_flush");
+  expect_at_least(h, "FLUSHED verdicts", env.stats().flushed, 1);
+  expect_at_least(h, "sent bursts", env.stats().sent, underrun ? 1 : frame_count);
+  if (underrun) expect_at_least(h, "UNDERRUN outcomes", env.stats().underrun, frame_count);
 }
