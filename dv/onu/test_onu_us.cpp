@@ -132,8 +132,8 @@ HBL_TEST(onu_us_random) {
         map.push_back(structure(foreign[h.random_below(foreign.size())], uint32_t(h.random_below(frame_words)),
                                 uint32_t(h.random_below(500)), unsigned(h.random_below(4)), false, false));
       }
-      const unsigned count = 1 + unsigned(h.random_below(chain));
-      if (allocations + count + 1 > env.max_allocs()) break;
+      const unsigned count = 1 + unsigned(h.random_below(std::min(chain, env.max_allocs())));
+      if (allocations + count > env.max_allocs()) break;
       const unsigned profile = unsigned(h.random_below(4));
       const bool ploamu = h.random_below(8) == 0;
       uint32_t words = 2 + (ploamu ? 12 : 0);
