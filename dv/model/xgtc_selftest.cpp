@@ -946,6 +946,7 @@ class StreamReader {
       open_ = false;
     }
   }
+  bool open() const { return open_; }
   std::vector<TakenAnswer> answers;
 
  private:
@@ -969,21 +970,34 @@ std::vector<UsAllocation> random_allocations(std::mt19937_64& rng, unsigned tcon
 // runs the allocations of several bursts through the source's cycle
 // interface and hands back each burst's answers
 struct Harness {
-  Harness(const SduSourceOptions& options, std::mt19937_64& rng) : source(options), reader(options.width), rng(rng) {}
+  Harness(const SduSourceOptions& options, std::mt19937_64& random) : source(options), reader(options.width), rng(random) {}
 
   std::vector<const SduAnswer*> run(const std::vector<UsAllocation>& list, bool expect_answers = true) {
     const size_t first = source.answers().size();
     size_t sent = 0;
     const size_t wanted = reader.answers.size() + list.size();
     for (unsigned guard = 0; guard < 2000000; ++guard, ++cycle) {
-      if (sent < list.size() && cycle % 2 == 0 && source.request_ready(cycle)) {
-        source.request(cycle, list[sent].tcont, xgem_budget(list[sent]));
-        ++sent;
+      if (sent < list.size() && cycle % 2 == 0) {
+        if (source.request_ready(cycle)) {
+          source.request(cycle, list[sent].tcont, xgem_budget(list[sent]));
+          ++sent;
+        } else {
+          ++refused;
+        }
       }
       const SduBeat beat = source.beat(cycle);
+      if (reader.open() && !beat.valid) ++gaps;
+      if (held.valid) {
+        check(beat.valid && beat.words == held.words && beat.keep == held.keep && beat.last == held.last &&
+                  beat.tuser == held.tuser,
+              "an offered beat stays until taken");
+      }
+      held = SduBeat{};
       if (beat.valid && rng() % 4 != 0) {
         reader.beat(beat);
         source.taken(cycle);
+      } else {
+        held = beat;
       }
       if (sent == list.size() && (!expect_answers || reader.answers.size() == wanted)) break;
     }
@@ -996,6 +1010,8 @@ struct Harness {
   StreamReader reader;
   std::mt19937_64& rng;
   uint64_t cycle = 1;
+  SduBeat held;
+  unsigned gaps = 0, refused = 0;
 };
 
 UsGrant grant_for(std::mt19937_64& rng, const std::vector<UsAllocation>& list) {
@@ -1016,8 +1032,10 @@ UsProfile random_profile(std::mt19937_64& rng) {
 }
 
 bool same_fragment(const TakenFragment& taken, const SduFragment& given) {
+  std::vector<uint8_t> bytes = given.bytes;
+  bytes.insert(bytes.end(), given.extra.begin(), given.extra.end());
   return taken.descriptor.port_id == given.port_id && taken.descriptor.length == given.length &&
-         taken.descriptor.sdu_end == given.sdu_end && taken.bytes == given.bytes;
+         taken.descriptor.sdu_end == given.sdu_end && taken.bytes == bytes;
 }
 
 uint32_t used_budget(const SduAnswer& answer) {
@@ -1046,6 +1064,10 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   SduSourceOptions options;
   options.width = width;
   options.seed = rng();
+  options.random_occupancy = width == 64;
+  options.ready_rate = width == 32 ? 0.6 : 1;
+  options.gap_rate = width == 32 ? 0.2 : 0;
+  options.extra_beat_rate = width == 64 ? 0.05 : 0;
   for (unsigned t = 0; t < kTconts; ++t) {
     TcontSource& tcont = options.tconts[t];
     tcont.port_ids = {0x100 + t, 0x2000 + t, uint32_t(rng() % 0xFFFF)};
@@ -1063,7 +1085,7 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
   std::deque<PloamMessage> fifo;
   for (unsigned i = 0; i < 3; ++i) fifo.push_back(random_ploam(rng, 5));
 
-  unsigned fragments = 0, cuts = 0, ploams = 0;
+  unsigned fragments = 0, cuts = 0, ploams = 0, extras = 0;
   for (unsigned burst = 0; burst < 30; ++burst) {
     const std::string at = where + "burst " + std::to_string(burst) + ": ";
     const std::vector<UsAllocation> list = random_allocations(rng, 12);
@@ -1105,13 +1127,16 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
       check(seen.frames.size() - seen.idle_frames == answer.fragments.size(), at + "fragments seen");
       check(seen.remainder == 0 || seen.remainder == 4, at + "remainder under 8 bytes");
       fragments += unsigned(answer.fragments.size());
-      for (const SduFragment& fragment : answer.fragments) cuts += !fragment.sdu_end;
+      for (const SduFragment& fragment : answer.fragments) {
+        cuts += !fragment.sdu_end;
+        extras += !fragment.extra.empty();
+      }
     }
     if (burst == 12) fifo.push_back(random_ploam(rng, 5));
   }
 
   // the beats as taken against the source's record
-  const std::vector<SduAnswer>& given = harness.source.answers();
+  const std::deque<SduAnswer>& given = harness.source.answers();
   check(harness.reader.answers.size() == given.size(), where + "answers taken");
   for (size_t i = 0; i < given.size() && i < harness.reader.answers.size(); ++i) {
     const TakenAnswer& taken = harness.reader.answers[i];
@@ -1137,7 +1162,49 @@ void check_us_round_trip(unsigned width, std::mt19937_64& rng) {
     sdus += unsigned(sent.size());
   }
   check(receiver.errors() == 0, where + "receiver errors");
-  check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3, where + "the mix reached its cases");
+  check((harness.gaps > 0) == (options.gap_rate > 0) && (harness.refused > 0) == (options.ready_rate < 1),
+        where + "gaps and refused requests as asked");
+  check(sdus > 300 && fragments > sdus && cuts > 5 && ploams > 3 && (extras > 0) == (options.extra_beat_rate > 0),
+        where + "the mix reached its cases");
+
+  // the OLT's view matches the source's when every answer arrived
+  std::vector<bool> sent(given.size(), true);
+  for (unsigned t = 0; t < kTconts; ++t) {
+    const std::vector<ReceivedSdu> expected = harness.source.expected(t, sent);
+    const std::vector<Sdu>& completed = harness.source.completed(t);
+    bool same = expected.size() == completed.size();
+    for (size_t i = 0; same && i < expected.size(); ++i) same = expected[i].bytes == completed[i].bytes;
+    check(same, where + "expected SDUs with every answer arrived");
+  }
+
+  // bursts lost on the way: an SDU with a fragment in one is missing, the rest come back
+  unsigned lost = 0;
+  for (unsigned burst = 0; burst < 20; ++burst) {
+    const std::vector<UsAllocation> list = random_allocations(rng, 12);
+    const std::vector<const SduAnswer*> answers = harness.run(list);
+    UsPacketInputs inputs;
+    inputs.allocations = list;
+    inputs.answers = answers;
+    const bool arrives = burst % 4 != 1;
+    sent.resize(harness.source.answers().size(), arrives);
+    if (arrives) {
+      send_burst(rng, receiver, predict_packet(inputs), list, where + "lost bursts: ");
+    } else {
+      receiver.lost_burst(list, answers);
+      ++lost;
+    }
+  }
+  unsigned missing = 0;
+  for (unsigned t = 0; t < kTconts; ++t) {
+    const std::vector<ReceivedSdu> expected = harness.source.expected(t, sent);
+    const std::vector<ReceivedSdu>& got = receiver.sdus(t);
+    check(expected.size() == got.size(), where + "SDU count with lost bursts, T-CONT " + std::to_string(t));
+    for (size_t i = 0; i < expected.size() && i < got.size(); ++i) {
+      check(expected[i].port_id == got[i].port_id && expected[i].bytes == got[i].bytes, where + "SDU with lost bursts");
+    }
+    missing += unsigned(harness.source.completed(t).size() - expected.size());
+  }
+  check(lost > 0 && missing > 0 && receiver.errors() == 0, where + "lost bursts reached");
 }
 
 // directed answers: budget filled, 4 or 8 bytes left, larger SDUs, one SDU
@@ -1223,6 +1290,15 @@ void check_us_directed(unsigned width, std::mt19937_64& rng) {
           where + "spanning SDU bytes");
     check(harness.source.answers()[0].fragments.size() == 1 && !harness.source.answers()[0].fragments[0].sdu_end,
           where + "first part cut with LF 0");
+
+    // handing records over empties them
+    harness.source.release(2);
+    const std::vector<Sdu> taken = harness.source.take_completed(3);
+    const std::vector<ReceivedSdu> received = receiver.take_sdus(3);
+    check(harness.source.answers()[0].fragments.empty() && !harness.source.answers()[2].fragments.empty() &&
+              taken.size() == 2 && received.size() == 2 && harness.source.completed(3).empty() &&
+              receiver.sdus(3).empty(),
+          where + "records released and taken");
   }
 
   // empty T-CONT: occupancy 0, the allocation all idle frames
@@ -1284,7 +1360,7 @@ void check_us_directed(unsigned width, std::mt19937_64& rng) {
     for (uint64_t cycle = 202; cycle < 220; ++cycle) offered |= source.beat(cycle).valid;
     source.line_reset();
     for (uint64_t cycle = 220; cycle < 300; ++cycle) offered |= source.beat(cycle).valid;
-    const std::vector<SduAnswer>& answers = source.answers();
+    const std::deque<SduAnswer>& answers = source.answers();
     check(!offered && answers.size() == 3 && answers[0].delivered && answers[1].dropped && answers[2].dropped,
           where + "line reset drops the requests in flight");
     check(!source.lost().empty() && source.pending() == 0, where + "SDUs lost at the reset");
@@ -1306,6 +1382,7 @@ void check_us_receiver_errors(std::mt19937_64& rng) {
   options.width = 64;
   options.seed = rng();
   for (TcontSource& tcont : options.tconts) tcont.max_size = 60;
+  options.tconts[2].empty = true;
   Harness harness(options, rng);
   std::vector<UsAllocation> list(2);
   list[0].tcont = 1;
@@ -1353,6 +1430,22 @@ void check_us_receiver_errors(std::mt19937_64& rng) {
   check(has(word_errors(dbru + 1, 0x100), "XGEM header"), where + "XGEM HEC");
   check(has(word_errors(packet.words.size() - 1, 0x8000), "BIP-32"), where + "BIP");
   check(has(word_errors(packet.words.size() - 2, 0x10), "BIP-32"), where + "BIP over a payload word");
+
+  // the second allocation's idle fill, from an empty T-CONT, sent as zeros
+  {
+    std::vector<uint32_t> words = packet.words;
+    const size_t second = 1 + kPloamWords + list[0].grant_size;
+    const UsBurstRecord clean = errors_with(words, UINT64_MAX);
+    check(clean.allocations.size() == 2 && clean.allocations[1].idle_frames > 0, where + "second allocation idle fill");
+    if (clean.allocations.size() == 2 && clean.allocations[1].idle_frames > 0) {
+      const uint32_t idle = clean.allocations[1].frames.back().word;
+      std::fill(words.begin() + idle, words.begin() + second + list[1].grant_size, 0);
+      uint32_t bip = 0;
+      for (size_t i = 0; i + 1 < words.size(); ++i) bip ^= words[i];
+      words.back() = bip;
+      check(has(errors_with(words, UINT64_MAX), "zeros where an XGEM header"), where + "zeros for idle fill");
+    }
+  }
 
   // a short grant
   UsGrant shorter = grant;

@@ -1,7 +1,6 @@
 #include "xgtc_us_model.h"
 
 #include <algorithm>
-#include <sstream>
 #include <stdexcept>
 
 namespace hbl_model {
@@ -35,9 +34,7 @@ void append_bytes(std::vector<uint32_t>& words, const std::vector<uint8_t>& byte
 }
 
 std::string at_word(const char* what, size_t word) {
-  std::ostringstream text;
-  text << what << " at packet word " << word;
-  return text.str();
+  return std::string(what) + " at packet word " + std::to_string(word);
 }
 
 }  // namespace
@@ -225,9 +222,20 @@ SduAnswer SduSource::answer(unsigned tcont, uint32_t budget) {
     }
   }
 
+  if (options_.extra_beat_rate > 0) {
+    const unsigned beat_bytes = options_.width / 4;
+    for (SduFragment& fragment : out.fragments) {
+      if (fragment.bytes.size() != fragment.length) continue;
+      if (std::uniform_real_distribution<double>(0, 1)(rng_) >= options_.extra_beat_rate) continue;
+      fragment.extra.resize(1 + rng_() % beat_bytes);
+      for (uint8_t& byte : fragment.extra) byte = uint8_t(rng_());
+    }
+  }
+
   uint64_t queued_bytes = 0;
   for (const Queued& sdu : queue) queued_bytes += sdu.sdu.bytes.size() - sdu.given;
   out.occupancy = uint32_t(std::min<uint64_t>((queued_bytes + 3) / 4, kMaxOccupancy));
+  if (options_.random_occupancy) out.occupancy = uint32_t(rng_()) & kMaxOccupancy;
   return out;
 }
 
@@ -254,12 +262,32 @@ std::vector<SduBeat> SduSource::beats_of(const SduAnswer& answer) const {
       }
       beats.push_back(beat);
     }
+    if (!fragment.extra.empty()) {
+      SduBeat beat;
+      beat.valid = true;
+      for (unsigned i = 0; i < fragment.extra.size() && i < beat_bytes; ++i) {
+        beat.words[i / 4] |= uint32_t(fragment.extra[i]) << (24 - 8 * (i % 4));
+        beat.keep |= uint32_t(1) << (beat_bytes - 1 - i);
+      }
+      beats.push_back(beat);
+    }
   }
   beats.back().last = true;
   return beats;
 }
 
-bool SduSource::request_ready(uint64_t) const { return true; }
+// a fixed draw per edge, so that asking twice gives the same answer
+bool SduSource::draw(uint64_t cycle, uint64_t salt, double rate) const {
+  if (rate >= 1) return true;
+  if (rate <= 0) return false;
+  uint64_t mixed = (cycle + 1) * 0x9E3779B97F4A7C15ull ^ (options_.seed + salt) * 0xBF58476D1CE4E5B9ull;
+  mixed ^= mixed >> 31;
+  mixed *= 0x94D049BB133111EBull;
+  mixed ^= mixed >> 29;
+  return double(mixed >> 11) * 0x1.0p-53 < rate;
+}
+
+bool SduSource::request_ready(uint64_t cycle) const { return draw(cycle, 1, options_.ready_rate); }
 
 void SduSource::request(uint64_t cycle, unsigned tcont, uint32_t budget) {
   if (tcont >= kTconts) throw std::out_of_range("SDU request T-CONT");
@@ -282,24 +310,28 @@ SduBeat SduSource::beat(uint64_t cycle) {
   if (queue_.empty()) return SduBeat{};
   Flight& flight = queue_.front();
   if (cycle < std::max(flight.start, free_from_)) return SduBeat{};
+  if (flight.next > 0 && !flight.shown && draw(cycle, 2, options_.gap_rate)) return SduBeat{};
   SduAnswer& record = answers_[flight.answer];
-  if (flight.next == 0 && record.first_offered == 0) record.first_offered = cycle;
+  if (flight.next == 0 && !flight.shown) record.first_offered = cycle;
+  flight.shown = true;
   return flight.beats[flight.next];
 }
 
 void SduSource::taken(uint64_t cycle) {
   if (queue_.empty()) throw std::logic_error("SDU beat taken with none offered");
   Flight& flight = queue_.front();
-  if (cycle < std::max(flight.start, free_from_)) throw std::logic_error("SDU beat taken before it was offered");
+  if (!flight.shown) throw std::logic_error("SDU beat taken before it was offered");
+  flight.shown = false;
   if (++flight.next < flight.beats.size()) return;
 
   SduAnswer& record = answers_[flight.answer];
   record.delivered = true;
   record.last_taken = cycle;
-  std::vector<Sdu>& open = open_[record.tcont];
+  std::deque<Sdu>& open = open_[record.tcont];
   for (const SduFragment& fragment : record.fragments) {
     if (!fragment.sdu_end) continue;
-    auto it = std::find_if(open.begin(), open.end(), [&](const Sdu& sdu) { return sdu.id == fragment.sdu_id; });
+    auto it = open.begin();
+    while (it != open.end() && it->id != fragment.sdu_id) ++it;
     if (it == open.end()) continue;
     completed_[record.tcont].push_back(std::move(*it));
     open.erase(it);
@@ -318,6 +350,45 @@ void SduSource::line_reset() {
     std::deque<Queued>& queue = queues_[tcont];
     queue.erase(std::remove_if(queue.begin(), queue.end(), [](const Queued& q) { return q.given > 0; }), queue.end());
   }
+}
+
+std::vector<ReceivedSdu> SduSource::expected(unsigned tcont, const std::vector<bool>& sent) const {
+  std::vector<ReceivedSdu> out;
+  ReceivedSdu open;
+  bool whole = false;
+  for (const SduAnswer& answer : answers_) {
+    if (answer.tcont != tcont) continue;
+    const bool arrived = answer.sequence < sent.size() && sent[answer.sequence];
+    for (const SduFragment& fragment : answer.fragments) {
+      if (!arrived) {
+        whole = false;
+        continue;
+      }
+      if (fragment.offset == 0) {
+        open = ReceivedSdu{};
+        open.port_id = fragment.port_id;
+        whole = true;
+      }
+      open.bytes.insert(open.bytes.end(), fragment.bytes.begin(), fragment.bytes.end());
+      open.bytes.resize(open.bytes.size() + fragment.length - fragment.bytes.size(), 0);
+      if (fragment.sdu_end && whole) out.push_back(open);
+      if (fragment.sdu_end) whole = false;
+    }
+  }
+  return out;
+}
+
+void SduSource::release(uint64_t sequence) {
+  for (SduAnswer& answer : answers_) {
+    if (answer.sequence >= sequence) break;
+    std::vector<SduFragment>().swap(answer.fragments);
+  }
+}
+
+std::vector<Sdu> SduSource::take_completed(unsigned tcont) {
+  std::vector<Sdu> out;
+  out.swap(completed_.at(tcont));
+  return out;
 }
 
 // packet predictor
@@ -390,9 +461,8 @@ UsBurstRecord OltReceiver::burst(const BitString& bits, const UsGrant& grant, co
   const unsigned codewords = grant.fec_on ? (length + kUsCodewordWords - 1) / kUsCodewordWords : 0;
   const uint64_t section_bits = uint64_t(kUsWordBits) * (length + kUsParityWords * codewords);
   if (bits.size() < header_bits + section_bits) {
-    std::ostringstream text;
-    text << "burst of " << bits.size() << " bits, the grant needs " << header_bits + section_bits;
-    record.errors.push_back(text.str());
+    record.errors.push_back("burst of " + std::to_string(bits.size()) + " bits, the grant needs " +
+                            std::to_string(header_bits + section_bits));
     ++bursts_;
     errors_ += record.errors.size();
     return record;
@@ -435,16 +505,13 @@ UsBurstRecord OltReceiver::burst(const BitString& bits, const UsGrant& grant, co
     at += kUsRsParity;
     if (!clean) {
       ++record.bad_codewords;
-      std::ostringstream text;
-      text << "codeword " << record.codewords - 1 << " is not an RS(248,232) codeword";
-      record.errors.push_back(text.str());
+      record.errors.push_back("codeword " + std::to_string(record.codewords - 1) + " is not an RS(248,232) codeword");
     }
   }
 
   if (length != packet_words(allocations)) {
-    std::ostringstream text;
-    text << "grant length " << length << ", the allocations give " << packet_words(allocations);
-    record.errors.push_back(text.str());
+    record.errors.push_back("grant length " + std::to_string(length) + ", the allocations give " +
+                            std::to_string(packet_words(allocations)));
   }
   std::vector<std::string> earlier = std::move(record.errors);
   const unsigned codeword_count = record.codewords, bad = record.bad_codewords;
@@ -465,9 +532,8 @@ UsBurstRecord OltReceiver::packet(const std::vector<uint32_t>& words, const std:
   ++bursts_;
   const size_t expected = packet_words(allocations);
   if (words.size() != expected) {
-    std::ostringstream text;
-    text << "packet of " << words.size() << " words, the allocations give " << expected;
-    record.errors.push_back(text.str());
+    record.errors.push_back("packet of " + std::to_string(words.size()) + " words, the allocations give " +
+                            std::to_string(expected));
   }
   if (words.size() < 2) {
     record.errors.push_back("packet without header and trailer");
@@ -518,6 +584,11 @@ UsBurstRecord OltReceiver::packet(const std::vector<uint32_t>& words, const std:
       const HecResult decoded = hec_decode(structure);
       if (!decoded.valid || decoded.flipped) {
         record.errors.push_back(at_word("XGEM header is not a codeword", word));
+        break;
+      }
+      // an all-zero word pair decodes, but the framer fills with idle frames
+      if (structure == 0) {
+        record.errors.push_back(at_word("zeros where an XGEM header belongs", word));
         break;
       }
       UsXgemSeen frame;
@@ -578,6 +649,10 @@ void OltReceiver::reassemble(unsigned tcont, const UsXgemSeen& frame, UsBurstRec
     record.errors.push_back("allocation T-CONT out of range");
     return;
   }
+  if (skip_[tcont]) {
+    skip_[tcont] = !frame.header.lf;
+    return;
+  }
   ReceivedSdu& partial = partial_[tcont];
   if (open_[tcont] && partial.port_id != frame.header.port_id) {
     record.errors.push_back(at_word("Port-ID changes inside an SDU", frame.word));
@@ -593,10 +668,27 @@ void OltReceiver::reassemble(unsigned tcont, const UsXgemSeen& frame, UsBurstRec
   open_[tcont] = false;
 }
 
+std::vector<ReceivedSdu> OltReceiver::take_sdus(unsigned tcont) {
+  std::vector<ReceivedSdu> out;
+  out.swap(sdus_.at(tcont));
+  return out;
+}
+
 void OltReceiver::drop_partial() {
   for (unsigned tcont = 0; tcont < kTconts; ++tcont) {
     partial_[tcont] = ReceivedSdu{};
     open_[tcont] = false;
+    skip_[tcont] = false;
+  }
+}
+
+void OltReceiver::lost_burst(const std::vector<UsAllocation>& allocations, const std::vector<const SduAnswer*>& answers) {
+  for (size_t a = 0; a < allocations.size() && a < answers.size(); ++a) {
+    const unsigned tcont = allocations[a].tcont;
+    if (!answers[a] || answers[a]->fragments.empty() || tcont >= kTconts) continue;
+    partial_[tcont] = ReceivedSdu{};
+    open_[tcont] = false;
+    skip_[tcont] = !answers[a]->fragments.back().sdu_end;
   }
 }
 

@@ -50,11 +50,17 @@ struct Sdu {
   std::vector<uint8_t> bytes;
 };
 
+struct ReceivedSdu {
+  uint32_t port_id = 0;
+  std::vector<uint8_t> bytes;
+};
+
 struct SduFragment {
   uint32_t port_id = 0;
   uint32_t length = 0;  // the descriptor's length
   bool sdu_end = false;
   std::vector<uint8_t> bytes;  // as sent, fewer than length when ended early
+  std::vector<uint8_t> extra;  // a beat past the length, which the framer drops
   uint64_t sdu_id = 0;
   uint32_t offset = 0;  // of its first byte in the SDU
 };
@@ -74,20 +80,20 @@ struct SduAnswer {
 
 // budget-dependent SDU sizes, applied to the new SDU that a request ends with
 enum class SduShape {
-  kRandom,      // sizes from the T-CONT's range
-  kExact,       // the answer fills the budget exactly
-  kLeave4,      // 4 bytes of the budget left
-  kLeave8,      // 8 bytes left
-  kLarger,      // an SDU larger than what is left, cut and resumed
+  kRandom,  // sizes from the T-CONT's range
+  kExact,   // the answer fills the budget exactly
+  kLeave4,  // 4 bytes of the budget left
+  kLeave8,  // 8 bytes left
+  kLarger,  // an SDU larger than what is left, cut and resumed
 };
 
 struct TcontSource {
-  bool empty = false;         // never holds an SDU
+  bool empty = false;  // never holds an SDU
   uint32_t min_size = 1;
   uint32_t max_size = kMaxPli;
   std::vector<uint32_t> port_ids{1};
-  unsigned backlog = 4;       // SDUs queued by random refill at each request
-  bool endless = false;       // refilled while an answer is built, so every budget is filled
+  unsigned backlog = 4;  // SDUs queued by random refill at each request
+  bool endless = false;  // refilled while an answer is built, so every budget is filled
 };
 
 struct SduSourceOptions {
@@ -96,9 +102,13 @@ struct SduSourceOptions {
   unsigned latency_max = kSourceLatencyMax;
   std::array<TcontSource, kTconts> tconts{};
   bool mute = false;          // takes requests and never answers
-  bool break_budget = false;  // each answer runs one SDU past its budget
+  bool break_budget = false;  // answers end past their budget
   SduShape shape = SduShape::kRandom;
-  double short_end_rate = 0;  // an answer's last fragment ends early
+  double short_end_rate = 0;       // an answer's last fragment ends early
+  double extra_beat_rate = 0;      // a whole fragment is followed by a beat past its length
+  bool random_occupancy = false;   // any 24-bit value instead of the queued words
+  double ready_rate = 1;           // sdu_req_ready high at this share of edges
+  double gap_rate = 0;             // cycles without a beat inside an answer
   uint64_t seed = 1;
 };
 
@@ -135,12 +145,21 @@ class SduSource {
   // the line domain entered reset: requests and undelivered beats are dropped
   void line_reset();
 
-  // records
-  const std::vector<SduAnswer>& answers() const { return answers_; }
+  // records, which stay in place as more are added
+  const std::deque<SduAnswer>& answers() const { return answers_; }
   // SDUs whose last fragment was in a delivered answer, per T-CONT, in order
   const std::vector<Sdu>& completed(unsigned tcont) const { return completed_[tcont]; }
   // SDUs lost to a line reset, partly given or not
   const std::vector<uint64_t>& lost() const { return lost_; }
+  // what an OLT reassembles for a T-CONT when only the answers whose
+  // sequence is marked in `sent` reach it: every SDU with all its fragments
+  // there, completed with zeros where an answer ended early. For a source
+  // within its budget.
+  std::vector<ReceivedSdu> expected(unsigned tcont, const std::vector<bool>& sent) const;
+  // long runs: frees the fragments of the answers before a sequence (their
+  // other fields stay), and hands over completed SDUs to forget them
+  void release(uint64_t sequence);
+  std::vector<Sdu> take_completed(unsigned tcont);
   size_t pending() const { return queue_.size(); }
 
  private:
@@ -153,9 +172,11 @@ class SduSource {
     uint64_t start;
     std::vector<SduBeat> beats;
     size_t next = 0;
+    bool shown = false;  // the next beat was offered, so it stays until taken
   };
 
   Sdu make_sdu(unsigned tcont, uint32_t length);
+  bool draw(uint64_t cycle, uint64_t salt, double rate) const;
   void refill(unsigned tcont);
   SduAnswer answer(unsigned tcont, uint32_t budget);
   std::vector<SduBeat> beats_of(const SduAnswer& answer) const;
@@ -164,11 +185,11 @@ class SduSource {
   std::mt19937_64 rng_;
   uint64_t next_id_ = 0;
   std::array<std::deque<Queued>, kTconts> queues_;
-  std::vector<SduAnswer> answers_;
+  std::deque<SduAnswer> answers_;
   std::deque<Flight> queue_;
   uint64_t free_from_ = 0;  // first edge at which the next answer may start
   std::array<std::vector<Sdu>, kTconts> completed_;
-  std::array<std::vector<Sdu>, kTconts> open_;  // SDUs with fragments given, per T-CONT
+  std::array<std::deque<Sdu>, kTconts> open_;  // SDUs with fragments given, per T-CONT
   std::vector<uint64_t> lost_;
 };
 
@@ -179,15 +200,17 @@ struct UsPacketInputs {
   std::vector<const SduAnswer*> answers;  // one per allocation
   uint32_t onu_id = 0;
   bool onu_id_valid = false;
-  uint32_t ind = 0;  // IND register, 9 bits
+  uint32_t ind = 0;  // IND register, bits 7 to 0
   bool dying_gasp = false;
   const std::deque<PloamMessage>* ploam_fifo = nullptr;  // head first
   PloamMessage default_ploam{};
 };
 
+// the FIFO is read, not popped: the caller pops its head when
+// ploam_from_fifo is set
 struct UsPacketPrediction {
   std::vector<uint32_t> words;
-  bool ploam_from_fifo = false;  // the FIFO's head is taken
+  bool ploam_from_fifo = false;
   bool ploam_default = false;
   unsigned budget_cuts = 0;
 };
@@ -199,7 +222,6 @@ UsPacketPrediction predict_packet(const UsPacketInputs& inputs);
 struct UsXgemSeen {
   uint32_t word = 0;  // packet word of its header
   XgemHeader header;
-  uint32_t hec_flips = 0;
   std::vector<uint8_t> payload;  // PLI bytes
 };
 
@@ -231,25 +253,25 @@ struct UsBurstRecord {
   bool ok() const { return errors.empty(); }
 };
 
-struct ReceivedSdu {
-  uint32_t port_id = 0;
-  std::vector<uint8_t> bytes;
-};
-
 class OltReceiver {
  public:
   OltReceiver() = default;
   // bits from the first preamble bit, at least the burst's length
   UsBurstRecord burst(const BitString& bits, const UsGrant& grant, const UsProfile& profile,
                       const std::vector<UsAllocation>& allocations);
-  // parse an already descrambled packet, for tests that compare words
+  // an already descrambled packet, whose SDUs join the reassembly too
   UsBurstRecord packet(const std::vector<uint32_t>& words, const std::vector<UsAllocation>& allocations);
 
   const std::vector<ReceivedSdu>& sdus(unsigned tcont) const { return sdus_[tcont]; }
+  std::vector<ReceivedSdu> take_sdus(unsigned tcont);
   // bytes of an SDU begun and not ended, per T-CONT
   const std::vector<uint8_t>& partial(unsigned tcont) const { return partial_[tcont].bytes; }
-  // forget partial SDUs, as after a lost burst or a line reset
+  // forget partial SDUs, as after a line reset
   void drop_partial();
+  // a burst that never arrived (abandoned, or underrun and not parsed): an
+  // SDU open across it is dropped, and one it left open is skipped up to
+  // its end
+  void lost_burst(const std::vector<UsAllocation>& allocations, const std::vector<const SduAnswer*>& answers);
   uint64_t bursts() const { return bursts_; }
   uint64_t errors() const { return errors_; }
 
@@ -259,6 +281,7 @@ class OltReceiver {
   std::array<std::vector<ReceivedSdu>, kTconts> sdus_;
   std::array<ReceivedSdu, kTconts> partial_;
   std::array<bool, kTconts> open_{};
+  std::array<bool, kTconts> skip_{};
   uint64_t bursts_ = 0;
   uint64_t errors_ = 0;
 };
