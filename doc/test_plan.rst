@@ -307,10 +307,9 @@ around the testbench ``dv/onu/tb_onu.sv`` under the build names ``onu_``
 followed by a build (``onu_xgspon_w64``, ``onu_range_min`` and so on). The
 SDU source ports reach the harness. The line carries XGTC frames built by
 the model's OLT side. The PHY model predicts what the PHY delivers, and the
-framing sublayer model
-(``OnuPredictor``) predicts the XGEM stream, the PLOAM receive FIFO, the
-grant descriptors of the bandwidth map, the counters and the interrupt
-status from that delivery.
+framing sublayer model (``OnuPredictor``) predicts the XGEM stream, the PLOAM
+receive FIFO, the grant descriptors of the bandwidth map, the counters and
+the interrupt status from that delivery.
 
 The downstream tests keep the upstream side simple. They enable upstream
 with ``RESPONSE_TIME`` and ``EQ_DELAY`` at 0, the largest ``ISSUE_LEAD`` and
@@ -438,7 +437,8 @@ checks the following:
    * - Test
      - Stimulus
    * - ``onu_us_random_*``
-     - 200 frames of up to 8 bursts of 1 to 12 chained allocations (the
+     - 200 frames (20 in the parameter-range builds, with at most two bursts
+       a frame in ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
        longest chain that the stated ``ISSUE_LEAD`` rule covers at the
        width), DBRu on half of them, PLOAMu on one burst in eight with
        three messages queued and a default one, five T-CONTs with SDUs up
@@ -498,8 +498,7 @@ checks the following:
 After a loss of signal the checks are looser until the resync. A grant of a
 frame from before the loss may get any rejection, and a burst whose window
 was open may be abandoned, with any ``tx_en`` and ``tx_data`` in its window
-from the loss on. The parameter-range builds are not run through the
-subsystem.
+from the loss on.
 
 Unit testbenches and proofs
 ---------------------------

@@ -634,31 +634,12 @@ void OnuUsEnv::check_transmit(const LineOutputs& out) {
   }
 }
 
-// SDUs that the OLT must rebuild from a burst, as its receiver joins
-// fragments: a lost burst drops every SDU begun
-void OnuUsEnv::expect_sdus(const Burst& burst, bool sent) {
-  if (!sent) {
-    for (unsigned t = 0; t < kTconts; ++t) sdus_open_valid_[t] = false;
-    return;
-  }
-  for (size_t index : burst.answers) {
-    const SduAnswer& answer = source.answers()[index];
-    for (const SduFragment& fragment : answer.fragments) {
-      const unsigned t = answer.tcont % kTconts;
-      if (!sdus_open_valid_[t]) {
-        sdus_open_[t] = ReceivedSdu();
-        sdus_open_[t].port_id = fragment.port_id;
-        sdus_open_valid_[t] = true;
-      }
-      std::vector<uint8_t> bytes = fragment.bytes;
-      bytes.resize(fragment.length, 0);
-      sdus_open_[t].bytes.insert(sdus_open_[t].bytes.end(), bytes.begin(), bytes.end());
-      if (fragment.sdu_end) {
-        sdus_expected_[t].push_back(sdus_open_[t]);
-        sdus_open_valid_[t] = false;
-      }
-    }
-  }
+// a burst that never reached the OLT, whose receiver drops the SDUs open
+// across it
+void OnuUsEnv::lost(const Burst& burst) {
+  std::vector<const SduAnswer*> given;
+  for (size_t index : burst.answers) given.push_back(&source.answers()[index]);
+  olt.lost_burst(burst.expected.allocations, given);
 }
 
 void OnuUsEnv::finalize(Burst& burst) {
@@ -718,8 +699,7 @@ void OnuUsEnv::finalize(Burst& burst) {
   const UsPayloadResult payload = us_evaluate_payload(scheduler_.timing(), plan, burst.packet);
   if (burst.at_loss && burst.outcome == UsStatus::kAbandoned) {
     ++stats_.abandoned;
-    olt.drop_partial();
-    if (check_sdus_) expect_sdus(burst, false);
+    lost(burst);
     return;
   }
   if (burst.outcome != payload.outcome) {
@@ -771,10 +751,13 @@ void OnuUsEnv::finalize(Burst& burst) {
       fail("OLT: " + grant.text() + ": " + error);
     }
     if (predicted && record.ploam != allocations.front().ploamu) fail("OLT: PLOAMu presence in " + grant.text());
+    for (size_t index : burst.answers) {
+      if (sent_answers_.size() <= index) sent_answers_.resize(index + 1, false);
+      sent_answers_[index] = true;
+    }
   } else {
-    olt.drop_partial();
+    lost(burst);
   }
-  if (check_sdus_) expect_sdus(burst, sent);
 }
 
 void OnuUsEnv::retire() {
@@ -834,7 +817,9 @@ void OnuUsEnv::finish() {
   // every SDU once and in order per T-CONT
   for (unsigned t = 0; t < kTconts && check_sdus_; ++t) {
     const std::vector<ReceivedSdu>& seen = olt.sdus(t);
-    const std::vector<ReceivedSdu>& want = sdus_expected_[t];
+    std::vector<bool> sent = sent_answers_;
+    sent.resize(source.answers().size(), false);
+    const std::vector<ReceivedSdu> want = source.expected(t, sent);
     stats_.sdus += seen.size();
     if (seen.size() != want.size()) {
       fail("T-CONT " + std::to_string(t) + ": the OLT rebuilt " + std::to_string(seen.size()) + " SDUs, expected " +
@@ -907,7 +892,6 @@ void OnuUsEnv::line_reset(unsigned cycles) {
   h.set_line_reset(true);
   source.line_reset();
   olt.drop_partial();
-  sdus_open_valid_.fill(false);
   lost_any_ = true;
   stats_.bursts_lost += bursts_.size();
   pending_.clear();

@@ -227,7 +227,6 @@ class OnuUsEnv {
   void finalize(Burst& burst);
   void retire();
   Burst* find_burst(uint64_t ordinal);
-  void expect_sdus(const Burst& burst, bool sent);
   void fail(const std::string& what) const;
 
   std::function<void(uint64_t, uint64_t&, bool&)> inner_rx_;
@@ -282,10 +281,9 @@ class OnuUsEnv {
   bool underrun_allowed_ = false;
   bool check_sdus_ = true;
 
-  // SDUs the OLT must rebuild per T-CONT, and those begun in sent bursts
-  std::array<std::vector<ReceivedSdu>, kTconts> sdus_expected_;
-  std::array<ReceivedSdu, kTconts> sdus_open_;
-  std::array<bool, kTconts> sdus_open_valid_{};
+  // answers that reached the OLT in a sent burst, by request sequence
+  std::vector<bool> sent_answers_;
+  void lost(const Burst& burst);
 
   OnuUsStats stats_;
   mutable unsigned faults_ = 0;
