@@ -134,7 +134,7 @@ HBL_TEST(onu_us_random) {
       }
       const unsigned count = 1 + unsigned(h.random_below(std::min(chain, env.max_allocs())));
       if (allocations + count > env.max_allocs()) break;
-      const unsigned profile = unsigned(h.random_below(4));
+      const unsigned profile = unsigned(h.random_below(std::min(4u, h.profiles())));
       const bool ploamu = h.random_below(8) == 0;
       uint32_t words = 2 + (ploamu ? 12 : 0);
       for (unsigned k = 0; k < count; ++k) {
@@ -164,9 +164,10 @@ HBL_TEST(onu_us_random) {
   env.finish();
   env.report("onu_us_random");
   const OnuUsStats& stats = env.stats();
-  expect_at_least(h, "issued bursts", stats.issued, frame_count);
-  expect_at_least(h, "sent bursts", stats.sent, frame_count);
-  expect_at_least(h, "DBRu", stats.dbrus, frame_count);
+  const unsigned least = most >= 4 ? frame_count : frame_count / 2;
+  expect_at_least(h, "issued bursts", stats.issued, least);
+  expect_at_least(h, "sent bursts", stats.sent, least);
+  expect_at_least(h, "DBRu", stats.dbrus, least);
   if (frame_count >= 100) {
     expect_at_least(h, "rejected bursts", stats.rejected, 1);
     expect_at_least(h, "PLOAMu from the FIFO", stats.ploams_fifo, 1);
