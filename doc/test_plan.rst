@@ -437,8 +437,9 @@ checks the following:
    * - Test
      - Stimulus
    * - ``onu_us_random_*``
-     - 200 frames (20 in the parameter-range builds, with at most two bursts
-       a frame in ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
+     - 200 frames (40 at XG-PON W = 64 and XGS-PON W = 32, and 20 in the
+       parameter-range builds, with at most two bursts a frame in
+       ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
        longest chain that the stated ``ISSUE_LEAD`` rule covers at the
        width), DBRu on half of them, PLOAMu on one burst in eight with
        three messages queued and a default one, five T-CONTs with SDUs up

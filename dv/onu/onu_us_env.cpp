@@ -38,7 +38,6 @@ int BwmapExpect::match(uint32_t alloc_id) const {
 
 void BwmapExpect::map(uint64_t frame, uint64_t sfc, const std::vector<Allocation>& structures,
                       std::deque<ExpectedBurst>& out) {
-  sfc_ = sfc;
   bool chained = false;
   for (const Allocation& structure : structures) {
     const int index = structure.flip != 0 ? -1 : match(structure.alloc_id);
@@ -290,10 +289,6 @@ void OnuUsEnv::run_out(uint64_t extra_cycles) {
   bench.run_past(bench.line.frames()[last_map_], extra_cycles);
   const uint64_t limit = h.line_cycle() + 4 * kFrameBits / build_.width;
   while ((!pending_.empty() || !bursts_.empty()) && h.line_cycle() < limit) h.run_line_cycles(256);
-}
-
-uint64_t OnuUsEnv::psync_edge(uint64_t frame) const {
-  return frame < arrivals_.size() ? arrivals_[frame].psync_edge : UINT64_MAX;
 }
 
 // frame arrivals, from the line's layout: no slips and no drops

@@ -61,7 +61,6 @@ class BwmapExpect {
   unsigned tag_ = 0;
   bool open_ = false;
   ExpectedBurst burst_;
-  uint64_t sfc_ = 0;
 };
 
 struct OnuUsStats {
@@ -166,9 +165,6 @@ class OnuUsEnv {
   // no issued burst is unfinished, so no packet header is being built
   bool upstream_idle() const { return bursts_.empty(); }
   size_t ploam_queued() const { return ploam_fifo_.size(); }
-  const std::deque<ExpectedBurst>& unmatched() const { return expected_; }
-  // line edge at which a frame's PSync first bit was sampled
-  uint64_t psync_edge(uint64_t frame) const;
 
  private:
   struct Arrival {
