@@ -305,11 +305,11 @@ Framing sublayer
 The subsystem tests drive ``hbl_onu`` through the same C++ harness, built
 around the testbench ``dv/onu/tb_onu.sv`` under the build names ``onu_``
 followed by a build (``onu_xgspon_w64``, ``onu_range_min`` and so on). The
-line carries XGTC frames built by the model's OLT side. The PHY model
-predicts what the PHY delivers, and the framing sublayer model
-(``OnuPredictor``) predicts the XGEM stream, the PLOAM receive FIFO, the
-grant descriptors of the bandwidth map, the counters and the interrupt
-status from that delivery.
+SDU source ports reach the harness. The line carries XGTC frames built by
+the model's OLT side. The PHY model predicts what the PHY delivers, and the
+framing sublayer model (``OnuPredictor``) predicts the XGEM stream, the PLOAM
+receive FIFO, the grant descriptors of the bandwidth map, the counters and
+the interrupt status from that delivery.
 
 The downstream tests keep the upstream side simple. They enable upstream
 with ``RESPONSE_TIME`` and ``EQ_DELAY`` at 0, the largest ``ISSUE_LEAD`` and
@@ -406,6 +406,101 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
      - ten frames with 16 symbol errors in every codeword, locked at a
        random bit offset on the second PSync, every frame accepted by the
        framing sublayer and the PHY's counters equal to the PHY model's
+
+The upstream tests (``dv/onu/onu_us_env.*``) put bandwidth maps into the
+frames and drive the SDU source ports from the model's SDU source, which
+answers each request after a random latency of 1 to 40 cycles unless a test
+fixes it. The Alloc-ID table, the PHY's profiles, ``FEC_CTRL`` and the
+upstream registers are written before the line starts. Every upstream test
+checks the following:
+
+* each grant descriptor on the link between the bandwidth map and the PHY
+  equals the one derived from the map by the bandwidth map rules, random
+  delay included, in order;
+* each verdict has the tag, status and edge that the PHY model gives for
+  the descriptor, and each outcome is the one that the PHY model derives
+  from the edges at which the packet's words were taken;
+* the SDU requests are exactly one per allocation of each issued grant, in
+  order, with its T-CONT and budget, and none for a rejected grant;
+* each packet has exactly the descriptor's length and equals the model's
+  packet predictor word for word (header, PLOAMu, DBRu, XGEM frames, idle
+  fill and BIP);
+* ``tx_en`` and ``tx_data`` equal the burst that the PHY model builds from
+  that packet at the predicted u0, bit for bit, so the first preamble bit
+  and both ``tx_en`` edges fall on the predicted bits;
+* every sent burst passes the model's OLT receiver (descrambling, RS check,
+  header and XGEM HECs, DBRu CRC, BIP), and every SDU given for sent bursts
+  is rebuilt once and in order for its T-CONT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``onu_us_random_*``
+     - 200 frames (40 at XG-PON W = 64 and XGS-PON W = 32, and 20 in the
+       parameter-range builds, with at most two bursts a frame in
+       ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
+       longest chain that the stated ``ISSUE_LEAD`` rule covers at the
+       width), DBRu on half of them, PLOAMu on one burst in eight with
+       three messages queued and a default one, five T-CONTs with SDUs up
+       to 8, 64, 600 and 16,383 bytes and one empty, other ONUs' structures
+       between and inside chains, FWI bits, and a few bursts close enough
+       to be rejected as OVERLAP
+   * - ``onu_us_line_rate_*``
+     - four full-frame grants of back-to-back 1- to 8-byte SDUs with the
+       source at 40 cycles, in one allocation and in a chain of eight
+       (``_chain``), with ``ISSUE_LEAD`` at the stated minimum, so no
+       UNDERRUN; ``_below`` sets it one step lower, where UNDERRUN is
+       allowed and every other check holds
+   * - ``onu_start_ref_*``
+     - StartTime 0, 1, mid-frame and the last two words of the frame with
+       0, 1, 2 and 255 preamble repeats (``_random``: random repeat counts),
+       so preambles start before the upstream frame start
+   * - ``onu_random_delay_*``
+     - serial-number grants (PLOAMu, GrantSize 0) of a random-delay entry at
+       StartTimes from 0 to the last word, ONU-ID unassigned, the default
+       PLOAM message, ``RANDOM_DELAY.range`` 48 (``_wide``: 65,535)
+
+   * - ``onu_us_fragments_*``
+     - bursts of up to 8 allocations for three T-CONTs, one of them of
+       16,383-byte SDUs that each run across many allocations, with the SDU
+       that ends each answer drawn at random, filling the budget exactly
+       (``_exact``), leaving 4 bytes (``_leave4``) or 8 bytes (``_leave8``),
+       or larger than what is left (``_larger``)
+   * - ``onu_us_budget_cut_*``
+     - every answer runs one SDU past its budget, so a fragment is cut in
+       every allocation; packets are compared, SDUs are not
+   * - ``onu_us_rejects_*``
+     - BAD_PROFILE (profile 3 with ``PROFILE_COUNT`` 3), BAD_FRAME (a chain
+       longer than the frame), LATE (StartTimes below 600 with a
+       ``RESPONSE_TIME`` of 4,096) and OVERLAP (bursts that touch) among
+       sent bursts
+   * - ``onu_us_eqd_max_*``
+     - ``EQ_DELAY`` changed under traffic to the largest delay, every map
+       holding ``max_allocs`` allocations with a final burst of half the
+       frame, ``ISSUE_LEAD`` at the stated figure for that chain at 40
+       cycles: every burst sent
+   * - ``onu_us_ploam_*``
+     - the PLOAM transmit FIFO filled to its depth with one send refused
+       (``PLOAM_TX_STATUS.count``), sent in order with the queue status bit,
+       then the default message, a refill while no packet is being built,
+       ``IND.reserved`` and the ``dying_gasp`` input
+   * - ``onu_us_line_reset_*``
+     - a line reset while a burst is on the line and one while the source
+       answers, the configuration written again, every later burst checked
+   * - ``onu_us_apb_reset_*``
+     - three APB resets while bursts are on the line, with no effect on them
+   * - ``onu_us_flush_*``
+     - a loss of signal while a burst is on the line and one while grants
+       wait for their issue: FLUSHED verdicts with no SDU request, ABANDONED
+       bursts whose packets are still built in full; ``_underrun`` adds
+       UNDERRUN with ``ISSUE_LEAD`` at its floor and chains of up to 12
+
+After a loss of signal the checks are looser until the resync. A grant of a
+frame from before the loss may get any rejection, and a burst whose window
+was open may be abandoned, with any ``tx_en`` and ``tx_data`` in its window
+from the loss on.
 
 Unit testbenches and proofs
 ---------------------------
