@@ -2873,8 +2873,7 @@ cycles therefore never causes an UNDERRUN when ``ISSUE_LEAD`` is at least
 cycle (8 and 16 for XG-PON at W = 32 and 64, 32 and 64 for XGS-PON). With
 S = 40 and a burst of one allocation, this is 5,696 bits in XGS-PON at
 W = 32 and 7,296 bits at W = 64, so the reset value of 8,192 is enough. A
-burst of 64 allocations at S = 40 needs 18,688 and 33,280 bits. No
-top-level test has checked these figures yet.
+burst of 64 allocations at S = 40 needs 18,688 and 33,280 bits.
 
 Line reset and flush
 ^^^^^^^^^^^^^^^^^^^^
