@@ -72,10 +72,11 @@ harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
 # first. Builds not named here follow in name order. The other build of each
 # width starts after the simulator's, so that the first build of that width
 # has usually finished and the compiler cache gives the files they share.
-HARNESS_ORDER := xgspon_w64.verilator xgpon_w32.verilator xgspon_w64.$(SIM_TAG) xgpon_w32.$(SIM_TAG) \
-	xgpon_w64.verilator xgspon_w32.verilator xgpon_w64.$(SIM_TAG) xgspon_w32.$(SIM_TAG) \
-	range_max.verilator range_min.verilator range_max.$(SIM_TAG) range_min.$(SIM_TAG) \
-	onu_xgspon_w64.verilator onu_xgpon_w32.verilator onu_xgspon_w64.$(SIM_TAG) onu_xgpon_w32.$(SIM_TAG)
+HARNESS_ORDER := xgspon_w64.verilator xgpon_w32.verilator onu_xgspon_w64.verilator onu_xgpon_w32.verilator \
+	xgspon_w64.$(SIM_TAG) xgpon_w32.$(SIM_TAG) xgpon_w64.verilator xgspon_w32.verilator \
+	onu_xgspon_w64.$(SIM_TAG) onu_xgpon_w32.$(SIM_TAG) xgpon_w64.$(SIM_TAG) xgspon_w32.$(SIM_TAG) \
+	range_max.verilator range_min.verilator onu_xgpon_w64.verilator onu_xgspon_w32.verilator \
+	range_max.$(SIM_TAG) range_min.$(SIM_TAG) onu_range_max.verilator onu_range_min.verilator
 order_harnesses = $(foreach build,$(HARNESS_ORDER),$(filter $(HARNESS_ROOT)/$(build).stamp,$(1))) \
   $(filter-out $(foreach build,$(HARNESS_ORDER),$(HARNESS_ROOT)/$(build).stamp),$(1))
 harnesses_of = $(call order_harnesses,$(sort $(foreach pair,$(HARNESS_OF),\
