@@ -24,11 +24,23 @@ set apb_in_min [expr {0.05 * $apb_period}]
 set apb_out_max [expr {0.30 * $apb_period}]
 set apb_out_min 0
 
-set line_inputs [get_ports {rx_data[*] rx_sd tx_strobe grant_req_valid grant_req[*]
-  s_axis_tvalid s_axis_tdata[*] s_axis_tkeep[*] s_axis_tlast rst_line_n}]
-set line_outputs [get_ports {line_active rx_slip tx_data[*] tx_en[*] m_axis_tvalid
-  m_axis_tdata[*] m_axis_tlast m_axis_tuser[*] grant_req_ready grant_rsp_valid
-  grant_rsp[*] s_axis_tready pps tod_sec[*] tod_ns[*]}]
+# The subsystem top hbl_onu has the XGEM stream, the SDU source and dying
+# gasp in place of the PHY's downstream stream, grant ports and upstream
+# stream. Both tops take the same line budgets.
+set line_inputs [get_ports {rx_data[*] rx_sd tx_strobe rst_line_n}]
+set line_outputs [get_ports {line_active rx_slip tx_data[*] tx_en[*] pps tod_sec[*]
+  tod_ns[*]}]
+if {[llength [get_ports -quiet m_xgem_tvalid]] > 0} {
+  lappend line_inputs {*}[get_ports {sdu_req_ready s_sdu_tvalid s_sdu_tdata[*]
+    s_sdu_tkeep[*] s_sdu_tlast s_sdu_tuser[*] dying_gasp}]
+  lappend line_outputs {*}[get_ports {m_xgem_tvalid m_xgem_tdata[*] m_xgem_tkeep[*]
+    m_xgem_tlast m_xgem_tuser[*] sdu_req_valid sdu_req[*] s_sdu_tready}]
+} else {
+  lappend line_inputs {*}[get_ports {grant_req_valid grant_req[*] s_axis_tvalid
+    s_axis_tdata[*] s_axis_tkeep[*] s_axis_tlast}]
+  lappend line_outputs {*}[get_ports {m_axis_tvalid m_axis_tdata[*] m_axis_tlast
+    m_axis_tuser[*] grant_req_ready grant_rsp_valid grant_rsp[*] s_axis_tready}]
+}
 set apb_inputs [get_ports {paddr[*] psel penable pwrite pwdata[*] pstrb[*] pprot[*]
   presetn}]
 set apb_outputs [get_ports {prdata[*] pready pslverr irq}]
