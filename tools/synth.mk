@@ -4,6 +4,8 @@
 synth_default_goal := $(.DEFAULT_GOAL)
 
 SYNTH_BUILDS ?= xgpon_w32 xgpon_w64 xgspon_w32 xgspon_w64
+# the subsystem hbl_onu in the same builds, as onu_BUILD
+SYNTH_ONU_BUILDS ?= $(addprefix onu_,$(SYNTH_BUILDS))
 # OUT comes from the command line here, as the includer sets its default later
 SYNTH_OUT ?= $(or $(OUT),build)/synth
 SYNTH_THREADS ?= 2
@@ -49,20 +51,44 @@ SYNTH_UNITS := \
 	regs_line:u_onu_phy.u_regs.u_line \
 	regs_profiles:u_onu_phy.u_regs.u_line.u_profiles
 
+# in hbl_onu the PHY sits one level down, beside the framing sublayer
+SYNTH_ONU_UNITS := \
+	$(subst :u_onu_phy.,:u_onu.u_onu_phy.,$(SYNTH_UNITS)) \
+	xgtc_parse:u_onu.u_xgtc.u_ds_parse \
+	ploam_rx:u_onu.u_xgtc.u_ploam_rx \
+	ploam_rx_ram:u_onu.u_xgtc.u_ploam_rx.u_messages \
+	xgem_rx:u_onu.u_xgtc.u_xgem_rx \
+	xgem_delineate:u_onu.u_xgtc.u_xgem_rx.u_delineate \
+	xgtc_regs:u_onu.u_xgtc.u_regs \
+	xgtc_regs_apb:u_onu.u_xgtc.u_regs.u_apb \
+	xgtc_regs_line:u_onu.u_xgtc.u_regs.u_line \
+	xgtc_tables:u_onu.u_xgtc.u_regs.u_line.u_tables \
+	xgtc_counters:u_onu.u_xgtc.u_regs.u_line.u_counters \
+	xgtc_top:u_onu.u_xgtc
+
 # the build wrapper takes the build's index in hbl_pkg::build_cfg(), which
 # the includer gives as $(call build_index,BUILD)
 SYNTH_WRAPPER ?= syn/hbl_onu_phy_build.sv
 SYNTH_TOP ?= hbl_onu_phy_build
+SYNTH_ONU_RTL_LIST ?= rtl/hbl_onu.f
+SYNTH_ONU_WRAPPER ?= syn/hbl_onu_build.sv
+SYNTH_ONU_TOP ?= hbl_onu_build
+
+# a build named onu_BUILD is the subsystem, any other the PHY
+synth_pick = $(if $(filter onu_%,$(1)),$(2),$(3))
 
 # $(call synth_command,BUILD[,OUT FOLDER[,MORE OPTIONS]])
-synth_command = gatesyn tools/synth.tcl -top $(SYNTH_TOP) -parameter BUILD=$(call build_index,$(1)) \
+synth_command = gatesyn tools/synth.tcl -top $(call synth_pick,$(1),$(SYNTH_ONU_TOP),$(SYNTH_TOP)) \
+	-parameter BUILD=$(call build_index,$(patsubst onu_%,%,$(1))) \
 	$(addprefix -sdc ,$(SYNTH_SDC)) $(3) \
 	-out $(or $(2),$(SYNTH_OUT)/$(1)) -threads $(SYNTH_THREADS) $(addprefix -lib ,$(SYNTH_LIBS)) \
 	$(addprefix -dont_use ,$(SYNTH_DONT_USE)) -reset rst_line_n -reset presetn \
 	-tie_high TIEHIx1_ASAP7_75t_R H -tie_low TIELOx1_ASAP7_75t_R L \
-	$(addprefix -unit ,$(SYNTH_UNITS)) -F $(SYNTH_RTL_LIST) $(SYNTH_WRAPPER)
+	$(addprefix -unit ,$(call synth_pick,$(1),$(SYNTH_ONU_UNITS),$(SYNTH_UNITS))) \
+	-F $(call synth_pick,$(1),$(SYNTH_ONU_RTL_LIST),$(SYNTH_RTL_LIST)) \
+	$(call synth_pick,$(1),$(SYNTH_ONU_WRAPPER),$(SYNTH_WRAPPER))
 
-SYNTH_RESULTS := $(foreach b,$(SYNTH_BUILDS),$(SYNTH_OUT)/$(b).result)
+SYNTH_RESULTS := $(foreach b,$(SYNTH_BUILDS) $(SYNTH_ONU_BUILDS),$(SYNTH_OUT)/$(b).result)
 
 .PHONY: synth
 .NOTPARALLEL: synth

@@ -19,7 +19,7 @@ proc figure {text name} {
   return none
 }
 
-# paths in a file list count from its folder
+# paths in a file list count from its folder, and -F names a nested list
 proc read_list {list_file} {
   set folder [file dirname $list_file]
   set files {}
@@ -29,10 +29,15 @@ proc read_list {list_file} {
     if {$line eq ""} {
       continue
     }
+    set nested [regexp {^-F\s+(\S+)$} $line -> line]
     if {[file pathtype $line] ne "absolute"} {
       set line [file join $folder $line]
     }
-    lappend files $line
+    if {$nested} {
+      lappend files {*}[read_list $line]
+    } else {
+      lappend files $line
+    }
   }
   return $files
 }
