@@ -192,6 +192,38 @@ module hbl_xgem_rx_delineate #(
     end
   end
 
+  // candidate PLIs, decoded a stage early
+  //
+  // The PLI and the frame length are decoded as the beat enters the input
+  // register, to keep the decode out of the delineation loop's cycle. There
+  // in_data_q still holds the previous beat, whose top lane is the window's
+  // first word a cycle later.
+
+  logic [LANES:0][31:0] early_window;
+  fast_pli_t [LANES-1:0] early_pli;
+  pos_t [LANES-1:0] early_length;
+  fast_pli_t [LANES-1:0] candidate_pli_q;
+  pos_t [LANES-1:0] candidate_length_q;
+
+  always_comb begin
+    early_window[0] = in_data_q[31:0];
+    for (int unsigned j = 0; j < LANES; j++) begin
+      early_window[j+1] = pay_data[W-1-32*j-:32];
+    end
+    for (int unsigned k = 0; k < LANES; k++) begin
+      early_pli[k] = fast_pli({early_window[k], early_window[k+1]});
+      early_length[k] = pos_t'(early_pli[k].pli[PLI_BITS-1:2]) + pos_t'(2) +
+          pos_t'(|early_pli[k].pli[1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pay_side.valid) begin
+      candidate_pli_q    <= early_pli;
+      candidate_length_q <= early_length;
+    end
+  end
+
   // candidate headers
   //
   // A header can start at the previous beat's top lane or at any lane of
@@ -207,10 +239,9 @@ module hbl_xgem_rx_delineate #(
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
       candidate_code[k] = {window[k], window[k+1]};
-      candidate_pli[k] = fast_pli(candidate_code[k]);
+      candidate_pli[k] = candidate_pli_q[k];
       candidate_pos[k] = in_pos_q + pos_t'(k) - pos_t'(1);
-      candidate_end[k] = candidate_pos[k] + pos_t'(candidate_pli[k].pli[PLI_BITS-1:2]) +
-          pos_t'(2) + pos_t'(|candidate_pli[k].pli[1:0]);
+      candidate_end[k] = candidate_pos[k] + candidate_length_q[k];
       candidate_data_ok[k] = window_keep[k] && window_keep[k+1];
     end
   end
@@ -303,6 +334,19 @@ module hbl_xgem_rx_delineate #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pay_side.valid && !pay_side.last |-> pay_keep == '1)
   else $error("partial keep on a payload beat that is not the last");
+
+  fast_pli_t [LANES-1:0] window_pli;
+
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      window_pli[k] = fast_pli(candidate_code[k]);
+    end
+  end
+
+  ap_early_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_q && !in_first_q |-> candidate_pli_q == window_pli)
+  else $error("early PLI decode differs from the window's");
 
   ap_header_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
