@@ -29,8 +29,6 @@ module hbl_xgtc_ploam_rx #(
 
   localparam int unsigned DEPTH = Cfg.ploam_rx_depth;
   localparam int unsigned SLOT_BITS = $clog2(DEPTH);
-  localparam int unsigned ROWS = DEPTH * PLOAM_UNITS;
-  localparam int unsigned ROW_BITS = $clog2(ROWS);
   localparam int unsigned UNIT_BITS = 64;
   localparam int unsigned INDEX_BITS = 3;
   localparam int unsigned COUNT_BITS = 5;
@@ -45,13 +43,7 @@ module hbl_xgtc_ploam_rx #(
   localparam logic [COUNT_BITS-1:0] FULL = COUNT_BITS'(DEPTH);
 
   typedef logic [SLOT_BITS-1:0] slot_t;
-  typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [INDEX_BITS-1:0] index_t;
-
-  // slot * 6 + unit index, with the multiply as two shifts
-  function automatic row_t row_of(slot_t slot, index_t index);
-    return row_t'({slot, 2'b00}) + row_t'({slot, 1'b0}) + row_t'(index);
-  endfunction
 
   function automatic slot_t next_slot(slot_t slot);
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
@@ -168,31 +160,51 @@ module hbl_xgtc_ploam_rx #(
   logic unused_frame;
   assign unused_frame = ^{frame.bwmap_len, frame.ploam_count};
 
-  // message storage, one row per unit
+  // message storage, one bank per unit of a message and one row per slot
+  //
+  // Banks of DEPTH rows keep every RAM a power of two deep, so no read
+  // address can pass the end, and the slot is the address with no sum.
 
+  logic [PLOAM_UNITS-1:0][UNIT_BITS-1:0] bank_data;
   logic [UNIT_BITS-1:0] ram_data;
   logic ram_read;
   logic [WORD_INDEX_BITS-1:0] word;
-
   index_t read_index;
+  index_t read_index_q;
 
   assign word = rd_word;
   assign ram_read = rd_en && (word < WORD_ERRORED_SFC);
-  // words 12 to 15 are not in the RAM, and their index is held in range
-  assign read_index = (word < WORD_ERRORED_SFC) ? word[WORD_INDEX_BITS-1:1] : '0;
+  assign read_index = index_t'(word[WORD_INDEX_BITS-1:1]);
 
-  hbl_ram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(UNIT_BITS)
-  ) u_messages (
-      .clk    (clk),
-      .wr_en  (ploam_unit && keep),
-      .wr_addr(row_of(write_slot_q, index)),
-      .wr_data(unit.data),
-      .rd_en  (ram_read),
-      .rd_addr(row_of(read_slot_q, read_index)),
-      .rd_data(ram_data)
-  );
+  for (genvar bank = 0; bank < PLOAM_UNITS; bank++) begin : g_bank
+    hbl_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(UNIT_BITS)
+    ) u_messages (
+        .clk    (clk),
+        .wr_en  (ploam_unit && keep && (index == index_t'(bank))),
+        .wr_addr(write_slot_q),
+        .wr_data(unit.data),
+        .rd_en  (ram_read && (read_index == index_t'(bank))),
+        .rd_addr(read_slot_q),
+        .rd_data(bank_data[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      read_index_q <= read_index;
+    end
+  end
+
+  always_comb begin
+    ram_data = bank_data[0];
+    for (int unsigned bank = 1; bank < PLOAM_UNITS; bank++) begin
+      if (read_index_q == index_t'(bank)) begin
+        ram_data = bank_data[bank];
+      end
+    end
+  end
 
   // read pipeline
 
