@@ -29,6 +29,9 @@ module hbl_xgtc_ploam_rx #(
 
   localparam int unsigned DEPTH = Cfg.ploam_rx_depth;
   localparam int unsigned SLOT_BITS = $clog2(DEPTH);
+  localparam int unsigned LOW_UNITS = 4;
+  localparam int unsigned HIGH_UNITS = 2;
+  localparam int unsigned HIGH_BIT = 2;
   localparam int unsigned UNIT_BITS = 64;
   localparam int unsigned INDEX_BITS = 3;
   localparam int unsigned COUNT_BITS = 5;
@@ -41,6 +44,10 @@ module hbl_xgtc_ploam_rx #(
   localparam logic [WORD_INDEX_BITS-1:0] WORD_SFC_LOW = 4'd13;
   localparam logic [SLOT_BITS-1:0] LAST_SLOT = SLOT_BITS'(DEPTH - 1);
   localparam logic [COUNT_BITS-1:0] FULL = COUNT_BITS'(DEPTH);
+
+  if (LOW_UNITS + HIGH_UNITS != PLOAM_UNITS || (1 << SLOT_BITS) != DEPTH) begin : g_bad_depth
+    $error("the PLOAM store needs a power-of-two depth and six units a message");
+  end
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [INDEX_BITS-1:0] index_t;
@@ -160,51 +167,57 @@ module hbl_xgtc_ploam_rx #(
   logic unused_frame;
   assign unused_frame = ^{frame.bwmap_len, frame.ploam_count};
 
-  // message storage, one bank per unit of a message and one row per slot
+  // message storage, units 0 to 3 of each slot in one bank, 4 and 5 in another
   //
-  // Banks of DEPTH rows keep every RAM a power of two deep, so no read
-  // address can pass the end, and the slot is the address with no sum.
+  // Each bank is a power of two deep and is addressed by the slot and the
+  // unit index bits, so no read address can pass the end and no sum is
+  // needed.
 
-  logic [PLOAM_UNITS-1:0][UNIT_BITS-1:0] bank_data;
+  logic [UNIT_BITS-1:0] low_data;
+  logic [UNIT_BITS-1:0] high_data;
   logic [UNIT_BITS-1:0] ram_data;
   logic ram_read;
   logic [WORD_INDEX_BITS-1:0] word;
   index_t read_index;
-  index_t read_index_q;
+  logic high_read_q;
 
   assign word = rd_word;
   assign ram_read = rd_en && (word < WORD_ERRORED_SFC);
   assign read_index = index_t'(word[WORD_INDEX_BITS-1:1]);
 
-  for (genvar bank = 0; bank < PLOAM_UNITS; bank++) begin : g_bank
-    hbl_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(UNIT_BITS)
-    ) u_messages (
-        .clk    (clk),
-        .wr_en  (ploam_unit && keep && (index == index_t'(bank))),
-        .wr_addr(write_slot_q),
-        .wr_data(unit.data),
-        .rd_en  (ram_read && (read_index == index_t'(bank))),
-        .rd_addr(read_slot_q),
-        .rd_data(bank_data[bank])
-    );
-  end
+  hbl_ram_1r1w #(
+      .DEPTH(DEPTH * LOW_UNITS),
+      .WIDTH(UNIT_BITS)
+  ) u_low_units (
+      .clk    (clk),
+      .wr_en  (ploam_unit && keep && !index[HIGH_BIT]),
+      .wr_addr({write_slot_q, index[HIGH_BIT-1:0]}),
+      .wr_data(unit.data),
+      .rd_en  (ram_read && !read_index[HIGH_BIT]),
+      .rd_addr({read_slot_q, read_index[HIGH_BIT-1:0]}),
+      .rd_data(low_data)
+  );
+
+  hbl_ram_1r1w #(
+      .DEPTH(DEPTH * HIGH_UNITS),
+      .WIDTH(UNIT_BITS)
+  ) u_high_units (
+      .clk    (clk),
+      .wr_en  (ploam_unit && keep && index[HIGH_BIT]),
+      .wr_addr({write_slot_q, index[0]}),
+      .wr_data(unit.data),
+      .rd_en  (ram_read && read_index[HIGH_BIT]),
+      .rd_addr({read_slot_q, read_index[0]}),
+      .rd_data(high_data)
+  );
 
   always_ff @(posedge clk) begin
     if (ram_read) begin
-      read_index_q <= read_index;
+      high_read_q <= read_index[HIGH_BIT];
     end
   end
 
-  always_comb begin
-    ram_data = bank_data[0];
-    for (int unsigned bank = 1; bank < PLOAM_UNITS; bank++) begin
-      if (read_index_q == index_t'(bank)) begin
-        ram_data = bank_data[bank];
-      end
-    end
-  end
+  assign ram_data = high_read_q ? high_data : low_data;
 
   // read pipeline
 
