@@ -56,7 +56,8 @@ SYNTH_ONU_UNITS := \
 	$(subst :u_onu_phy.,:u_onu.u_onu_phy.,$(SYNTH_UNITS)) \
 	xgtc_parse:u_onu.u_xgtc.u_ds_parse \
 	ploam_rx:u_onu.u_xgtc.u_ploam_rx \
-	ploam_rx_ram:u_onu.u_xgtc.u_ploam_rx.g_bank \
+	ploam_rx_low:u_onu.u_xgtc.u_ploam_rx.u_low_units \
+	ploam_rx_high:u_onu.u_xgtc.u_ploam_rx.u_high_units \
 	xgem_rx:u_onu.u_xgtc.u_xgem_rx \
 	xgem_delineate:u_onu.u_xgtc.u_xgem_rx.u_delineate \
 	xgtc_regs:u_onu.u_xgtc.u_regs \

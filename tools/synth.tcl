@@ -145,8 +145,7 @@ foreach macro $macros {
 
 # units by endpoint
 
-# every register and macro belongs to the unit with the longest matching
-# path, which may name a generate loop for all of its blocks
+# every register and macro belongs to the unit with the longest matching path
 set longest_first [lsort -decreasing -command {apply {{a b} {
   expr {[string length [lindex $a 1]] - [string length [lindex $b 1]]}
 }}} $units]
@@ -155,8 +154,7 @@ foreach cell [concat [all_registers -cells] $macros] {
   set name [get_full_name $cell]
   set owner top
   foreach unit $longest_first {
-    set path [lindex $unit 1]
-    if {[string first "$path." $name] == 0 || [string first "$path\[" $name] == 0} {
+    if {[string first "[lindex $unit 1]." $name] == 0} {
       set owner [lindex $unit 0]
       break
     }
