@@ -65,6 +65,12 @@ SYNTH_ONU_UNITS := \
 	xgtc_regs_line:u_onu.u_xgtc.u_regs.u_line \
 	xgtc_tables:u_onu.u_xgtc.u_regs.u_line.u_tables \
 	xgtc_counters:u_onu.u_xgtc.u_regs.u_line.u_counters \
+	bwmap:u_onu.u_xgtc.u_bwmap \
+	bwmap_queue:u_onu.u_xgtc.u_bwmap.u_queue \
+	bwmap_grant:u_onu.u_xgtc.u_bwmap.u_grant \
+	us_framer:u_onu.u_xgtc.u_us_framer \
+	xgem_tx:u_onu.u_xgtc.u_us_framer.u_xgem_tx \
+	ploam_tx:u_onu.u_xgtc.u_us_framer.u_ploam_tx \
 	xgtc_top:u_onu.u_xgtc
 
 # the build wrapper takes the build's index in hbl_pkg::build_cfg(), which
