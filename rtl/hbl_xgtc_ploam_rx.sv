@@ -29,8 +29,9 @@ module hbl_xgtc_ploam_rx #(
 
   localparam int unsigned DEPTH = Cfg.ploam_rx_depth;
   localparam int unsigned SLOT_BITS = $clog2(DEPTH);
-  localparam int unsigned ROWS = DEPTH * PLOAM_UNITS;
-  localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned LOW_UNITS = 4;
+  localparam int unsigned HIGH_UNITS = 2;
+  localparam int unsigned HIGH_BIT = 2;
   localparam int unsigned UNIT_BITS = 64;
   localparam int unsigned INDEX_BITS = 3;
   localparam int unsigned COUNT_BITS = 5;
@@ -44,14 +45,12 @@ module hbl_xgtc_ploam_rx #(
   localparam logic [SLOT_BITS-1:0] LAST_SLOT = SLOT_BITS'(DEPTH - 1);
   localparam logic [COUNT_BITS-1:0] FULL = COUNT_BITS'(DEPTH);
 
-  typedef logic [SLOT_BITS-1:0] slot_t;
-  typedef logic [ROW_BITS-1:0] row_t;
-  typedef logic [INDEX_BITS-1:0] index_t;
+  if (LOW_UNITS + HIGH_UNITS != PLOAM_UNITS || (1 << SLOT_BITS) != DEPTH) begin : g_bad_depth
+    $error("the PLOAM store needs a power-of-two depth and six units a message");
+  end
 
-  // slot * 6 + unit index, with the multiply as two shifts
-  function automatic row_t row_of(slot_t slot, index_t index);
-    return row_t'({slot, 2'b00}) + row_t'({slot, 1'b0}) + row_t'(index);
-  endfunction
+  typedef logic [SLOT_BITS-1:0] slot_t;
+  typedef logic [INDEX_BITS-1:0] index_t;
 
   function automatic slot_t next_slot(slot_t slot);
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
@@ -168,31 +167,57 @@ module hbl_xgtc_ploam_rx #(
   logic unused_frame;
   assign unused_frame = ^{frame.bwmap_len, frame.ploam_count};
 
-  // message storage, one row per unit
+  // message storage, units 0 to 3 of each slot in one bank, 4 and 5 in another
+  //
+  // Each bank is a power of two deep and is addressed by the slot and the
+  // unit index bits, so no read address can pass the end and no sum is
+  // needed.
 
+  logic [UNIT_BITS-1:0] low_data;
+  logic [UNIT_BITS-1:0] high_data;
   logic [UNIT_BITS-1:0] ram_data;
   logic ram_read;
   logic [WORD_INDEX_BITS-1:0] word;
-
   index_t read_index;
+  logic high_read_q;
 
   assign word = rd_word;
   assign ram_read = rd_en && (word < WORD_ERRORED_SFC);
-  // words 12 to 15 are not in the RAM, and their index is held in range
-  assign read_index = (word < WORD_ERRORED_SFC) ? word[WORD_INDEX_BITS-1:1] : '0;
+  assign read_index = index_t'(word[WORD_INDEX_BITS-1:1]);
 
   hbl_ram_1r1w #(
-      .DEPTH(ROWS),
+      .DEPTH(DEPTH * LOW_UNITS),
       .WIDTH(UNIT_BITS)
-  ) u_messages (
+  ) u_low_units (
       .clk    (clk),
-      .wr_en  (ploam_unit && keep),
-      .wr_addr(row_of(write_slot_q, index)),
+      .wr_en  (ploam_unit && keep && !index[HIGH_BIT]),
+      .wr_addr({write_slot_q, index[HIGH_BIT-1:0]}),
       .wr_data(unit.data),
-      .rd_en  (ram_read),
-      .rd_addr(row_of(read_slot_q, read_index)),
-      .rd_data(ram_data)
+      .rd_en  (ram_read && !read_index[HIGH_BIT]),
+      .rd_addr({read_slot_q, read_index[HIGH_BIT-1:0]}),
+      .rd_data(low_data)
   );
+
+  hbl_ram_1r1w #(
+      .DEPTH(DEPTH * HIGH_UNITS),
+      .WIDTH(UNIT_BITS)
+  ) u_high_units (
+      .clk    (clk),
+      .wr_en  (ploam_unit && keep && index[HIGH_BIT]),
+      .wr_addr({write_slot_q, index[0]}),
+      .wr_data(unit.data),
+      .rd_en  (ram_read && read_index[HIGH_BIT]),
+      .rd_addr({read_slot_q, read_index[0]}),
+      .rd_data(high_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      high_read_q <= read_index[HIGH_BIT];
+    end
+  end
+
+  assign ram_data = high_read_q ? high_data : low_data;
 
   // read pipeline
 
