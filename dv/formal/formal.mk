@@ -1,5 +1,5 @@
-# proofs of the frame synchronizer and the grant scheduler, and the same
-# properties in the simulator
+# proofs of the frame synchronizer, the grant scheduler and the framing
+# sublayer, and the same properties in the simulator
 
 SBY ?= sby
 FORMAL_OUT := $(OUT)/formal
@@ -11,13 +11,22 @@ FORMAL_GRANT_SVA_RUNS := sva: sva_eqd:EQD_FRAMES=1
 FORMAL_GRANT_SVA_RESULTS := $(foreach run,$(FORMAL_GRANT_SVA_RUNS),\
   $(FORMAL_OUT)/grant_$(word 1,$(subst :, ,$(run))).result)
 
+# the framing sublayer: XGEM delineation
+FORMAL_DELINEATE_TASKS := w32 w64
+FORMAL_DELINEATE_SVA_RUNS := sva_w32:BUILD=4 sva_w64:BUILD=3
+FORMAL_DELINEATE_SVA_RESULTS := $(foreach run,$(FORMAL_DELINEATE_SVA_RUNS),\
+  $(FORMAL_OUT)/delineate_$(word 1,$(subst :, ,$(run))).result)
+
 FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
 	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result) \
 	$(addprefix $(FORMAL_OUT)/grant_,$(addsuffix .result,$(FORMAL_GRANT_TASKS))) \
-	$(FORMAL_GRANT_SVA_RESULTS)
+	$(FORMAL_GRANT_SVA_RESULTS) \
+	$(addprefix $(FORMAL_OUT)/delineate_,$(addsuffix .result,$(FORMAL_DELINEATE_TASKS))) \
+	$(FORMAL_DELINEATE_SVA_RESULTS)
 
 formal_comma := ,
 sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_SVA_RUNS)))))
+delineate_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_DELINEATE_SVA_RUNS)))))
 grant_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_GRANT_SVA_RUNS)))))
 
 .PHONY: formal
@@ -42,3 +51,11 @@ $(FORMAL_OUT)/grant_%.result: FORCE
 $(FORMAL_GRANT_SVA_RESULTS): $(FORMAL_OUT)/grant_%.result: FORCE
 	$(call record,formal grant $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/grant_$* 1 \
 	  tb_fv_grant_sched -f dv/formal/files_grant_sched.f $(call grant_sva_parameters,$*))
+
+$(FORMAL_OUT)/delineate_%.result: FORCE
+	$(call record,formal delineate $*,$(SBY) -f -d $(FORMAL_OUT)/delineate_$* dv/formal/xgtc_delineate.sby $* \
+	  && grep -q '^PASS' $(FORMAL_OUT)/delineate_$*/status)
+
+$(FORMAL_DELINEATE_SVA_RESULTS): $(FORMAL_OUT)/delineate_%.result: FORCE
+	$(call record,formal delineate $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/delineate_$* 1 \
+	  tb_fv_xgtc_delineate -f dv/formal/files_xgtc_delineate.f $(call delineate_sva_parameters,$*))

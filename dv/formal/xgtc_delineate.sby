@@ -1,0 +1,27 @@
+[tasks]
+w32
+w64
+
+[options]
+mode prove
+depth 4
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+# build index of hbl_pkg::build_cfg(), the parameter-range minimum at W = 32
+# and the XGS-PON build at W = 64
+--pycode-begin--
+flags = "-G BUILD=4" if "w32" in tags else "-G BUILD=3"
+output("read_slang -D SYNTHESIS -D FORMAL %s --top fv_xgtc_delineate hbl_pkg.sv hbl_xgtc_pkg.sv hbl_xgem_rx_delineate.sv fv_xgtc_delineate.sv" % flags)
+--pycode-end--
+prep -top fv_xgtc_delineate
+
+# paths from the repository root, where make runs
+[files]
+rtl/hbl_pkg.sv
+rtl/hbl_xgtc_pkg.sv
+rtl/hbl_xgem_rx_delineate.sv
+dv/formal/fv_xgtc_delineate.sv
