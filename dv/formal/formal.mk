@@ -17,16 +17,25 @@ FORMAL_DELINEATE_SVA_RUNS := sva_w32:BUILD=4 sva_w64:BUILD=3
 FORMAL_DELINEATE_SVA_RESULTS := $(foreach run,$(FORMAL_DELINEATE_SVA_RUNS),\
   $(FORMAL_OUT)/delineate_$(word 1,$(subst :, ,$(run))).result)
 
+# the allocation lists and packet lengths of the upstream framer
+FORMAL_UPSTREAM_PROOFS := lists packet
+FORMAL_UPSTREAM_SVA_RUNS := lists_sva_w32:BUILD=4 packet_sva_w32:BUILD=4 packet_sva_w64:BUILD=3
+FORMAL_UPSTREAM_SVA_RESULTS := $(foreach run,$(FORMAL_UPSTREAM_SVA_RUNS),\
+  $(FORMAL_OUT)/upstream_$(word 1,$(subst :, ,$(run))).result)
+
 FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
 	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result) \
 	$(addprefix $(FORMAL_OUT)/grant_,$(addsuffix .result,$(FORMAL_GRANT_TASKS))) \
 	$(FORMAL_GRANT_SVA_RESULTS) \
 	$(addprefix $(FORMAL_OUT)/delineate_,$(addsuffix .result,$(FORMAL_DELINEATE_TASKS))) \
-	$(FORMAL_DELINEATE_SVA_RESULTS)
+	$(FORMAL_DELINEATE_SVA_RESULTS) \
+	$(addprefix $(FORMAL_OUT)/upstream_,$(addsuffix .result,$(FORMAL_UPSTREAM_PROOFS))) \
+	$(FORMAL_UPSTREAM_SVA_RESULTS)
 
 formal_comma := ,
 sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_SVA_RUNS)))))
 delineate_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_DELINEATE_SVA_RUNS)))))
+upstream_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_UPSTREAM_SVA_RUNS)))))
 grant_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_GRANT_SVA_RUNS)))))
 
 .PHONY: formal
@@ -59,3 +68,13 @@ $(FORMAL_OUT)/delineate_%.result: FORCE
 $(FORMAL_DELINEATE_SVA_RESULTS): $(FORMAL_OUT)/delineate_%.result: FORCE
 	$(call record,formal delineate $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/delineate_$* 1 \
 	  tb_fv_xgtc_delineate -f dv/formal/files_xgtc_delineate.f $(call delineate_sva_parameters,$*))
+
+$(FORMAL_OUT)/upstream_%.result: FORCE
+	$(call record,formal upstream $*,$(SBY) -f -d $(FORMAL_OUT)/upstream_$* dv/formal/xgtc_$*.sby \
+	  && grep -q '^PASS' $(FORMAL_OUT)/upstream_$*/status)
+
+# the testbench is named by the first word of the run
+$(FORMAL_UPSTREAM_SVA_RESULTS): $(FORMAL_OUT)/upstream_%.result: FORCE
+	$(call record,formal upstream $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/upstream_$* 1 \
+	  tb_fv_xgtc_$(word 1,$(subst _, ,$*)) -f dv/formal/files_xgtc_$(word 1,$(subst _, ,$*)).f \
+	  $(call upstream_sva_parameters,$*))

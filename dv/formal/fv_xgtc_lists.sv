@@ -1,0 +1,475 @@
+module fv_xgtc_lists #(
+    parameter int unsigned BUILD = hbl_pkg::HBL_BUILD_RANGE_MIN,
+    localparam hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::build_cfg(BUILD),
+    localparam int unsigned W = Cfg.width,
+    localparam int unsigned US_W = 2 * W,
+    localparam int unsigned US_LANES = US_W / 32
+) (
+    input logic                                                               clk,
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                                               rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // bandwidth map side
+    input hbl_xgtc_pkg::hbl_xgtc_frame_t                                      frame,
+    input hbl_xgtc_pkg::hbl_xgtc_unit_t                                       unit,
+    input hbl_xgtc_pkg::hbl_alloc_entry_t [                Cfg.alloc_ids-1:0] alloc_table,
+    input logic                           [                              3:0] profile_fec,
+    input logic                           [hbl_xgtc_pkg::START_TIME_BITS-1:0] random_range,
+    input logic                                                               random_seed_load,
+    // PHY side: descriptor handshake, responses and payload stream
+    input logic                                                               grant_ready,
+    input logic                                                               grant_rsp_valid,
+    input hbl_pkg::hbl_grant_rsp_t                                            grant_rsp,
+    input logic                                                               m_tready,
+    // SDU source
+    input logic                                                               sdu_req_ready,
+    input logic                                                               s_sdu_tvalid,
+    input logic                           [                         US_W-1:0] s_sdu_tdata,
+    input logic                           [                       US_W/8-1:0] s_sdu_tkeep,
+    input logic                                                               s_sdu_tlast,
+    input hbl_xgtc_pkg::hbl_sdu_tuser_t                                       s_sdu_tuser,
+    // register file
+    input logic                                                               onu_id_valid,
+    input logic                                                               ploam_wr_push,
+    // the first list committed with this high is watched
+    input logic                                                               watch_pick
+);
+
+  import hbl_pkg::*;
+  import hbl_xgtc_pkg::*;
+
+  localparam int unsigned DEPTH = Cfg.max_allocs * (Cfg.max_eqd_frames + 2);
+  localparam int unsigned QUEUE_COUNT_BITS = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1) + 2;
+  localparam int unsigned INDEX_BITS = $clog2(DEPTH);
+  localparam int unsigned SUM_BITS = GRANT_SIZE_BITS + INDEX_BITS + 1;
+  localparam int unsigned PLOAMU_WORDS = PLOAM_BYTES / 4;
+  localparam int unsigned LENGTH_MAX = 65535;
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [SUM_BITS-1:0] sum_t;
+
+  typedef enum logic [1:0] {
+    WATCH_IDLE,
+    WATCH_QUEUED,
+    WATCH_DONE
+  } watch_e;
+
+  // bandwidth map and framer
+
+  logic                                                              grant_valid;
+  hbl_grant_req_t                                                    grant;
+  hbl_xgtc_alloc_t                                                   alloc_head;
+  logic                                                              alloc_head_valid;
+  logic                                                              alloc_pop;
+  logic                                                              m_tvalid;
+  logic                                                              sdu_req_valid;
+  logic                                                              s_sdu_tready;
+  // the stream contents, counts and events are not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                              grant_start_ref;
+  logic                                       [QUEUE_COUNT_BITS-1:0] alloc_count;
+  hbl_bwmap_event_t                                                  bwmap_events;
+  logic                                       [            US_W-1:0] m_tdata;
+  logic                                       [        US_LANES-1:0] m_tkeep;
+  logic                                                              m_tlast;
+  hbl_sdu_req_t                                                      sdu_req;
+  logic                                       [                 3:0] ploam_count;
+  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                        us_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hbl_xgtc_bwmap #(
+      .Cfg(Cfg)
+  ) u_bwmap (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame           (frame),
+      .unit            (unit),
+      .alloc_table     (alloc_table),
+      .profile_fec     (profile_fec),
+      .random_range    (random_range),
+      .random_seed     (32'h0000_0001),
+      .random_seed_load(random_seed_load),
+      .grant_valid     (grant_valid),
+      .grant_ready     (grant_ready),
+      .grant           (grant),
+      .grant_start_ref (grant_start_ref),
+      .alloc_head      (alloc_head),
+      .alloc_head_valid(alloc_head_valid),
+      .alloc_pop       (alloc_pop),
+      .alloc_count     (alloc_count),
+      .events          (bwmap_events)
+  );
+
+  hbl_xgtc_us_framer #(
+      .Cfg(Cfg)
+  ) u_framer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .onu_id          (ONU_ID_BITS'(1)),
+      .onu_id_valid    (onu_id_valid),
+      .ind             ('0),
+      .dying_gasp      (1'b0),
+      .alloc_head      (alloc_head),
+      .alloc_head_valid(alloc_head_valid),
+      .alloc_pop       (alloc_pop),
+      .grant_rsp_valid (grant_rsp_valid),
+      .grant_rsp       (grant_rsp),
+      .m_tvalid        (m_tvalid),
+      .m_tready        (m_tready),
+      .m_tdata         (m_tdata),
+      .m_tkeep         (m_tkeep),
+      .m_tlast         (m_tlast),
+      .sdu_req_valid   (sdu_req_valid),
+      .sdu_req_ready   (sdu_req_ready),
+      .sdu_req         (sdu_req),
+      .s_sdu_tvalid    (s_sdu_tvalid),
+      .s_sdu_tready    (s_sdu_tready),
+      .s_sdu_tdata     (s_sdu_tdata),
+      .s_sdu_tkeep     (s_sdu_tkeep),
+      .s_sdu_tlast     (s_sdu_tlast),
+      .s_sdu_tuser     (s_sdu_tuser),
+      .ploam_wr_message('0),
+      .ploam_wr_push   (ploam_wr_push),
+      .ploam_default   ('0),
+      .ploam_count     (ploam_count),
+      .events          (us_events)
+  );
+
+  // events at this edge, at the ports of the queue, the map, the framer and
+  // the encapsulator
+
+  logic            write;
+  logic            commit;
+  logic            rollback;
+  hbl_xgtc_alloc_t written;
+  logic            taken;
+  logic            rsp_outcome;
+  logic            verdict;
+  logic            issued;
+  logic            pop;
+  logic            list_popped;
+  logic            used;
+
+  always_comb begin
+    rollback = u_bwmap.u_queue.rollback;
+    write = u_bwmap.u_queue.wr_en && !rollback;
+    commit = u_bwmap.u_queue.commit;
+    written = u_bwmap.u_queue.wr_data;
+    taken = grant_valid && grant_ready;
+    rsp_outcome = grant_rsp_valid && grant_rsp.status inside {HBL_GRANT_SENT, HBL_GRANT_UNDERRUN,
+        HBL_GRANT_ABANDONED};
+    verdict = grant_rsp_valid && !rsp_outcome;
+    issued = verdict && grant_rsp.status == HBL_GRANT_ISSUED;
+    pop = alloc_pop;
+    list_popped = pop && alloc_head.last;
+    used = u_framer.u_xgem_tx.alloc_valid && u_framer.u_xgem_tx.alloc_ready;
+  end
+
+  // the open list, written ahead of its commit
+
+  hbl_xgtc_alloc_t [DEPTH-1:0] open_q;
+  count_t                      open_count_q;
+  hbl_xgtc_alloc_t [DEPTH-1:0] closing;
+  count_t                      closing_count;
+
+  always_comb begin
+    closing = open_q;
+    closing_count = open_count_q;
+    if (write) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (count_t'(i) == open_count_q) begin
+          closing[i] = written;
+        end
+      end
+      closing_count = open_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count_q <= '0;
+    end else if (commit || rollback) begin
+      open_count_q <= '0;
+    end else begin
+      open_count_q <= closing_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_q <= closing;
+  end
+
+  // counts between the ports
+
+  count_t queued_q;
+  count_t undescribed_q;
+  count_t unjudged_q;
+  count_t judged_q;
+  count_t unsent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      undescribed_q <= '0;
+      unjudged_q <= '0;
+      judged_q <= '0;
+      unsent_q <= '0;
+    end else begin
+      queued_q <= queued_q + count_t'(commit) - count_t'(list_popped);
+      undescribed_q <= undescribed_q + count_t'(commit) - count_t'(taken);
+      unjudged_q <= unjudged_q + count_t'(taken) - count_t'(verdict);
+      judged_q <= judged_q + count_t'(verdict) - count_t'(list_popped);
+      unsent_q <= unsent_q + count_t'(issued) - count_t'(rsp_outcome);
+    end
+  end
+
+  // the watched list
+
+  watch_e                      watch_q;
+  hbl_xgtc_alloc_t [DEPTH-1:0] watch_list_q;
+  count_t                      watch_count_q;
+  count_t                      watch_index_q;
+  sum_t                        watch_sum_q;
+  count_t                      lists_ahead_q;
+  count_t                      grants_ahead_q;
+  count_t                      verdicts_ahead_q;
+  logic                        described_q;
+  logic                        judged_watch_q;
+  logic                        issued_watch_q;
+  logic                        watch_start;
+  sum_t                        closing_sum;
+  logic                        at_head;
+  logic                        taken_watch;
+  logic                        verdict_watch;
+  hbl_xgtc_alloc_t             watch_entry;
+  logic            [     15:0] watch_length;
+
+  always_comb begin
+    closing_sum = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (count_t'(i) < closing_count) begin
+        closing_sum += sum_t'(closing[i].grant_size);
+      end
+    end
+  end
+
+  // a committed list holds one entry at least, and last on its final one only
+  logic list_closed;
+
+  always_comb begin
+    list_closed = closing_count != '0 && 32'(closing_count) <= DEPTH;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (count_t'(i) < closing_count && closing[i].last != (count_t'(i) + 1'b1 == closing_count)) begin
+        list_closed = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    watch_entry = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (count_t'(i) == watch_index_q) begin
+        watch_entry = watch_list_q[i];
+      end
+    end
+  end
+
+  assign watch_start = commit && watch_pick && watch_q == WATCH_IDLE;
+  assign at_head = watch_q == WATCH_QUEUED && lists_ahead_q == '0;
+  assign taken_watch = taken && watch_q != WATCH_IDLE && !described_q && grants_ahead_q == '0;
+  assign verdict_watch = verdict && watch_q != WATCH_IDLE && !judged_watch_q && verdicts_ahead_q == '0;
+  assign watch_length = (32'(watch_sum_q) + 2 + (watch_list_q[0].ploamu ? PLOAMU_WORDS : 0) > LENGTH_MAX) ?
+      16'(LENGTH_MAX) : 16'(32'(watch_sum_q) + 2 + (watch_list_q[0].ploamu ? PLOAMU_WORDS : 0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q <= WATCH_IDLE;
+      watch_count_q <= '0;
+      watch_index_q <= '0;
+      watch_sum_q <= '0;
+      lists_ahead_q <= '0;
+      grants_ahead_q <= '0;
+      verdicts_ahead_q <= '0;
+      described_q <= 1'b0;
+      judged_watch_q <= 1'b0;
+      issued_watch_q <= 1'b0;
+    end else begin
+      if (watch_start) begin
+        watch_q <= WATCH_QUEUED;
+        watch_count_q <= closing_count;
+        watch_sum_q <= closing_sum;
+        lists_ahead_q <= queued_q - count_t'(list_popped);
+        grants_ahead_q <= undescribed_q - count_t'(taken);
+        verdicts_ahead_q <= undescribed_q + unjudged_q - count_t'(verdict);
+      end else begin
+        if (list_popped && lists_ahead_q != '0) begin
+          lists_ahead_q <= lists_ahead_q - 1'b1;
+        end
+        if (taken && grants_ahead_q != '0) begin
+          grants_ahead_q <= grants_ahead_q - 1'b1;
+        end
+        if (verdict && verdicts_ahead_q != '0) begin
+          verdicts_ahead_q <= verdicts_ahead_q - 1'b1;
+        end
+      end
+      if (pop && at_head) begin
+        watch_index_q <= watch_index_q + 1'b1;
+        if (alloc_head.last) begin
+          watch_q <= WATCH_DONE;
+        end
+      end
+      if (taken_watch) begin
+        described_q <= 1'b1;
+      end
+      if (verdict_watch) begin
+        judged_watch_q <= 1'b1;
+        issued_watch_q <= issued;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watch_start) begin
+      watch_list_q <= closing;
+    end
+  end
+
+  // SDU source: answers in request order, each opening with its occupancy beat
+
+  logic   req_taken;
+  logic   beat_taken;
+  count_t answers_owed_q;
+  logic   in_answer_q;
+
+  assign req_taken  = sdu_req_valid && sdu_req_ready;
+  assign beat_taken = s_sdu_tvalid && s_sdu_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answers_owed_q <= '0;
+      in_answer_q <= 1'b0;
+    end else begin
+      answers_owed_q <= answers_owed_q + count_t'(req_taken) - count_t'(beat_taken && s_sdu_tlast);
+      if (beat_taken) begin
+        in_answer_q <= !s_sdu_tlast;
+      end
+    end
+  end
+
+`ifdef FORMAL
+
+  // environment
+
+  // formal runs start from this value, and the first edge is in reset
+  /* verilator lint_off PROCASSINIT */
+  logic first = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+  logic [3:0] frame_gap_q;
+  logic [BWMAP_LEN_BITS-1:0] map_left_q;
+  logic source_wait_q;
+  logic [US_W-1:0] source_data_q;
+  logic [US_W/8-1:0] source_keep_q;
+  logic source_last_q;
+  hbl_sdu_tuser_t source_user_q;
+
+  always_ff @(posedge clk) begin
+    first <= 1'b0;
+    source_wait_q <= rst_n && s_sdu_tvalid && !s_sdu_tready;
+    source_data_q <= s_sdu_tdata;
+    source_keep_q <= s_sdu_tkeep;
+    source_last_q <= s_sdu_tlast;
+    source_user_q <= s_sdu_tuser;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_gap_q <= '0;
+      map_left_q  <= '0;
+    end else begin
+      if (frame.valid) begin
+        frame_gap_q <= 4'd8;
+      end else if (frame_gap_q != '0) begin
+        frame_gap_q <= frame_gap_q - 1'b1;
+      end
+      if (frame.valid) begin
+        map_left_q <= frame.bwmap_len;
+      end else if (unit.valid && unit.kind == HBL_UNIT_ALLOC) begin
+        map_left_q <= map_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (first) begin
+      assume (!rst_n);
+    end
+    // the parser: frame records 8 cycles apart at least, never beside a
+    // unit, and no more structures than the map holds
+    assume (!frame.valid || frame_gap_q == '0);
+    assume (!(frame.valid && unit.valid));
+    assume (!(unit.valid && unit.kind == HBL_UNIT_ALLOC) || map_left_q != '0);
+    // the PHY: a verdict for every taken descriptor in order, then an
+    // outcome for every issued one
+    assume (!grant_rsp_valid || grant_rsp.status inside {HBL_GRANT_ISSUED, HBL_GRANT_SENT,
+        HBL_GRANT_UNDERRUN, HBL_GRANT_ABANDONED, HBL_GRANT_LATE, HBL_GRANT_OVERLAP,
+        HBL_GRANT_BAD_FRAME, HBL_GRANT_BAD_PROFILE, HBL_GRANT_FLUSHED});
+    assume (!verdict || unjudged_q != '0);
+    assume (!rsp_outcome || unsent_q != '0);
+    // the register file pushes a PLOAM message only when there is room
+    assume (!ploam_wr_push || 32'(ploam_count) < Cfg.ploam_tx_depth);
+    // the source
+    assume (!s_sdu_tvalid || answers_owed_q != '0);
+    assume (!s_sdu_tvalid || s_sdu_tuser.occupancy == !in_answer_q);
+    if (source_wait_q) begin
+      assume (s_sdu_tvalid && s_sdu_tdata == source_data_q && s_sdu_tkeep == source_keep_q
+              && s_sdu_tlast == source_last_q && s_sdu_tuser == source_user_q);
+    end
+  end
+
+  // properties
+
+  always_comb begin
+    if (rst_n && !first) begin
+      p_list_entry : assert (!(pop && at_head) || alloc_head == watch_entry);
+      p_list_verdict : assert (!(pop && at_head) || judged_watch_q);
+      p_list_used : assert (!(pop && at_head) || used == issued_watch_q);
+      p_use_is_pop : assert (!used || pop);
+      p_pop_judged : assert (!pop || judged_q != '0);
+      p_grant_listed : assert (!grant_valid || undescribed_q != '0);
+      p_grant_length : assert (!taken_watch || grant.length == watch_length);
+      p_list_closed : assert (!watch_start || list_closed);
+    end
+  end
+
+`else
+
+  // the same properties for the simulator
+
+  a_list_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && at_head |-> alloc_head == watch_entry);
+
+  a_list_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && at_head |-> judged_watch_q);
+
+  a_list_used :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && at_head |-> used == issued_watch_q);
+
+  a_use_is_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) used |-> pop);
+
+  a_pop_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> judged_q != '0);
+
+  a_grant_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> undescribed_q != '0);
+
+  a_list_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_start |-> list_closed);
+
+  a_grant_length :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_watch |-> grant.length == watch_length);
+
+`endif
+
+endmodule
