@@ -232,6 +232,7 @@ module fv_xgtc_lists #(
   count_t                      watch_index_q;
   sum_t                        watch_sum_q;
   count_t                      lists_ahead_q;
+  count_t                      entries_ahead_q;
   count_t                      grants_ahead_q;
   count_t                      verdicts_ahead_q;
   logic                        described_q;
@@ -289,6 +290,7 @@ module fv_xgtc_lists #(
       watch_index_q <= '0;
       watch_sum_q <= '0;
       lists_ahead_q <= '0;
+      entries_ahead_q <= '0;
       grants_ahead_q <= '0;
       verdicts_ahead_q <= '0;
       described_q <= 1'b0;
@@ -300,11 +302,15 @@ module fv_xgtc_lists #(
         watch_count_q <= closing_count;
         watch_sum_q <= closing_sum;
         lists_ahead_q <= queued_q - count_t'(list_popped);
+        entries_ahead_q <= count_t'(u_bwmap.u_queue.count_q) - count_t'(pop);
         grants_ahead_q <= undescribed_q - count_t'(taken);
         verdicts_ahead_q <= undescribed_q + unjudged_q - count_t'(verdict);
       end else begin
         if (list_popped && lists_ahead_q != '0) begin
           lists_ahead_q <= lists_ahead_q - 1'b1;
+        end
+        if (pop && entries_ahead_q != '0) begin
+          entries_ahead_q <= entries_ahead_q - 1'b1;
         end
         if (taken && grants_ahead_q != '0) begin
           grants_ahead_q <= grants_ahead_q - 1'b1;
@@ -439,6 +445,204 @@ module fv_xgtc_lists #(
       p_grant_listed : assert (!grant_valid || undescribed_q != '0);
       p_grant_length : assert (!taken_watch || grant.length == watch_length);
       p_list_closed : assert (!watch_start || list_closed);
+    end
+  end
+
+
+  // Helpers for the induction. They tie the models to the queue's pointers,
+  // counts and rows, the descriptor pipeline and FIFO, and the framer's
+  // verdict FIFO.
+
+  localparam int unsigned ADDR_BITS = $clog2(DEPTH);
+  localparam int unsigned VERDICT_DEPTH = DEPTH;
+  localparam int unsigned GRANT_DEPTH = Cfg.max_grants;
+
+  typedef logic [ADDR_BITS-1:0] addr_t;
+
+  function automatic addr_t queue_addr(addr_t base, count_t offset);
+    return addr_t'((32'(base) + 32'(offset)) % DEPTH);
+  endfunction
+
+  // the queue's entries in pop order: the show-ahead buffer, the read in
+  // flight, then the rows, committed and pending
+  hbl_xgtc_alloc_t [DEPTH-1:0] queue_view;
+  count_t buffered;
+  count_t queue_count;
+  count_t queue_pending;
+  count_t lasts_ahead;
+  count_t lasts_queued;
+  logic watch_rows_ok;
+  logic open_rows_ok;
+  logic watch_closed_ok;
+
+  always_comb begin
+    buffered = count_t'(u_bwmap.u_queue.buffer_count_q) + count_t'(u_bwmap.u_queue.inflight_q);
+    queue_count = count_t'(u_bwmap.u_queue.count_q);
+    queue_pending = count_t'(u_bwmap.u_queue.pending_q);
+    for (int j = 0; j < DEPTH; j++) begin
+      if (count_t'(j) < count_t'(u_bwmap.u_queue.buffer_count_q)) begin
+        queue_view[j] = u_bwmap.u_queue.buffer_q[j%2];
+      end else if (u_bwmap.u_queue.inflight_q && count_t'(j) == count_t'(u_bwmap.u_queue.buffer_count_q)) begin
+        queue_view[j] = u_bwmap.u_queue.rd_data;
+      end else begin
+        queue_view[j] = u_bwmap.u_queue.u_ram.g_flops.mem[
+            queue_addr(u_bwmap.u_queue.rd_addr_q, count_t'(j)-buffered)];
+      end
+    end
+    lasts_ahead  = '0;
+    lasts_queued = '0;
+    for (int j = 0; j < DEPTH; j++) begin
+      if (count_t'(j) < entries_ahead_q && queue_view[j].last) begin
+        lasts_ahead += 1'b1;
+      end
+      if (count_t'(j) < queue_count && queue_view[j].last) begin
+        lasts_queued += 1'b1;
+      end
+    end
+    watch_rows_ok   = 1'b1;
+    watch_closed_ok = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (count_t'(i) >= watch_index_q && count_t'(i) < watch_count_q) begin
+        for (int j = 0; j < DEPTH; j++) begin
+          if (count_t'(j) == entries_ahead_q + count_t'(i) - watch_index_q && queue_view[j] != watch_list_q[i]) begin
+            watch_rows_ok = 1'b0;
+          end
+        end
+      end
+      if (count_t'(i) < watch_count_q && watch_list_q[i].last != (count_t'(i) + 1'b1 == watch_count_q)) begin
+        watch_closed_ok = 1'b0;
+      end
+    end
+    open_rows_ok = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (count_t'(i) < open_count_q) begin
+        for (int j = 0; j < DEPTH; j++) begin
+          if (count_t'(j) == queue_count + count_t'(i) && queue_view[j] != open_q[i]) begin
+            open_rows_ok = 1'b0;
+          end
+        end
+        if (open_q[i].last) begin
+          open_rows_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // descriptors in the pipeline and the FIFO
+  count_t grants_held;
+  logic   verdict_in_flight;
+  logic   watch_verdict_ok;
+
+  always_comb begin
+    grants_held = count_t'(u_bwmap.u_grant.u_fifo.count_q);
+    for (int k = 0; k < 6; k++) begin
+      grants_held += count_t'(u_bwmap.u_grant.valid_q[k]);
+    end
+    verdict_in_flight = u_framer.rsp_valid_q && u_framer.rsp_status_q inside {HBL_GRANT_ISSUED,
+        HBL_GRANT_LATE, HBL_GRANT_OVERLAP, HBL_GRANT_BAD_FRAME, HBL_GRANT_BAD_PROFILE,
+        HBL_GRANT_FLUSHED};
+    watch_verdict_ok = 1'b0;
+    if (lists_ahead_q == count_t'(u_framer.verdict_count_q)) begin
+      watch_verdict_ok = verdict_in_flight
+          && ((u_framer.rsp_status_q == HBL_GRANT_ISSUED) == issued_watch_q);
+    end else if (lists_ahead_q < count_t'(u_framer.verdict_count_q)) begin
+      for (int i = 0; i < VERDICT_DEPTH; i++) begin
+        if (32'(i) == (32'(u_framer.verdict_rd_q) + 32'(lists_ahead_q)) % VERDICT_DEPTH) begin
+          watch_verdict_ok = (u_framer.verdict_q[i] == issued_watch_q);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first) begin
+      // allocation queue
+      h_queue_used :
+      assert (32'(u_bwmap.u_queue.used_q) <= DEPTH
+          && queue_count + queue_pending == count_t'(u_bwmap.u_queue.used_q));
+      h_queue_read :
+      assert (32'(u_bwmap.u_queue.buffer_count_q) + 32'(u_bwmap.u_queue.inflight_q) <= 2
+          && buffered + count_t'(u_bwmap.u_queue.unread_q) == queue_count);
+      h_queue_addr :
+      assert (u_bwmap.u_queue.wr_addr_q == queue_addr(
+          u_bwmap.u_queue.base_addr_q, queue_pending
+      ) && u_bwmap.u_queue.base_addr_q == queue_addr(
+          u_bwmap.u_queue.rd_addr_q, count_t'(u_bwmap.u_queue.unread_q)
+      ));
+      h_open_rows : assert (open_count_q == queue_pending && open_rows_ok);
+      h_lists_queued :
+      assert (queued_q == lasts_queued && (queue_count == '0 || queue_view[queue_count-1'b1].last));
+      // the map's last structure is never followed at once by another one
+      h_map_left : assert (u_bwmap.map_left_q == map_left_q);
+      h_item_kind : assert (!(u_bwmap.item_valid_q && u_bwmap.item_frame_q));
+      h_end_pending : assert (!u_bwmap.end_pending_q || !u_bwmap.item_valid_q);
+      h_end_item :
+      assert (!(u_bwmap.item_valid_q && u_bwmap.item_end_q)
+          || !(u_bwmap.match_valid_q && !u_bwmap.match_frame_q));
+      h_end_match :
+      assert (!(u_bwmap.match_valid_q && !u_bwmap.match_frame_q && u_bwmap.match_end_q)
+          || !(u_bwmap.u_hec.valid_q[3] && !u_bwmap.u_hec.tag_q[3][3]));
+      h_end_decode3 :
+      assert (!(u_bwmap.u_hec.valid_q[3] && !u_bwmap.u_hec.tag_q[3][3]
+          && u_bwmap.u_hec.tag_q[3][2]) || !(u_bwmap.u_hec.valid_q[2] && !u_bwmap.u_hec.tag_q[2][3]));
+      h_end_decode2 :
+      assert (!(u_bwmap.u_hec.valid_q[2] && !u_bwmap.u_hec.tag_q[2][3]
+          && u_bwmap.u_hec.tag_q[2][2]) || !(u_bwmap.u_hec.valid_q[1] && !u_bwmap.u_hec.tag_q[1][3]));
+      h_end_decode1 :
+      assert (!(u_bwmap.u_hec.valid_q[1] && !u_bwmap.u_hec.tag_q[1][3]
+          && u_bwmap.u_hec.tag_q[1][2]) || !(u_bwmap.u_hec.valid_q[0] && !u_bwmap.u_hec.tag_q[0][3]));
+      h_end_input :
+      assert (!(u_bwmap.u_hec.valid_q[0] && !u_bwmap.u_hec.tag_q[0][3]
+          && u_bwmap.u_hec.tag_q[0][2]) || u_bwmap.map_left_q == '0);
+      // descriptors
+      h_reserved :
+      assert (32'(undescribed_q) <= GRANT_DEPTH
+          && count_t'(u_bwmap.u_grant.reserved_q) == undescribed_q
+          && grants_held == undescribed_q);
+      h_grant_fifo :
+      assert (u_bwmap.u_grant.u_fifo.pending_q == '0
+          && 32'(u_bwmap.u_grant.u_fifo.count_q) <= GRANT_DEPTH
+          && u_bwmap.u_grant.u_fifo.used_q == u_bwmap.u_grant.u_fifo.count_q
+          && 32'(u_bwmap.u_grant.u_fifo.buffer_count_q) + 32'(u_bwmap.u_grant.u_fifo.inflight_q) <= 2
+          && 32'(u_bwmap.u_grant.u_fifo.buffer_count_q) + 32'(u_bwmap.u_grant.u_fifo.inflight_q)
+          + 32'(u_bwmap.u_grant.u_fifo.unread_q) == 32'(u_bwmap.u_grant.u_fifo.count_q));
+      // verdicts
+      h_counts :
+      assert (32'(queued_q) <= DEPTH && 32'(undescribed_q) <= DEPTH
+          && 32'(unjudged_q) <= DEPTH && 32'(judged_q) <= DEPTH && 32'(open_count_q) <= DEPTH
+          && 32'(lists_ahead_q) <= 32'(queued_q) && 32'(verdicts_ahead_q) <= DEPTH
+          && 32'(grants_ahead_q) <= DEPTH && 32'(entries_ahead_q) <= DEPTH);
+      h_stages : assert (queued_q == undescribed_q + unjudged_q + judged_q);
+      h_judged :
+      assert (judged_q == count_t'(u_framer.verdict_count_q) + count_t'(verdict_in_flight));
+      h_rsp_status : assert (!u_framer.rsp_valid_q || 32'(u_framer.rsp_status_q) <= 8);
+      h_verdict_addr :
+      assert (32'(u_framer.verdict_wr_q) == (32'(u_framer.verdict_rd_q)
+          + 32'(u_framer.verdict_count_q)) % VERDICT_DEPTH);
+      // the watched list
+      h_watch_rows :
+      assert (watch_q != WATCH_QUEUED || (watch_index_q < watch_count_q
+          && 32'(watch_count_q) <= DEPTH
+          && 32'(entries_ahead_q) + 32'(watch_count_q) - 32'(watch_index_q) <= 32'(queue_count)
+          && watch_rows_ok));
+      h_watch_idle :
+      assert (watch_q != WATCH_IDLE || (watch_index_q == '0 && !described_q && !judged_watch_q));
+      h_watch_closed : assert (watch_q == WATCH_IDLE || watch_closed_ok);
+      h_watch_lists :
+      assert (watch_q != WATCH_QUEUED || (lists_ahead_q == lasts_ahead
+          && (entries_ahead_q == '0 || queue_view[entries_ahead_q-1'b1].last)));
+      h_watch_unjudged :
+      assert (watch_q != WATCH_QUEUED || judged_watch_q
+          || (lists_ahead_q == judged_q + verdicts_ahead_q
+          && verdicts_ahead_q < undescribed_q + unjudged_q));
+      h_watch_judged :
+      assert (watch_q != WATCH_QUEUED || !judged_watch_q
+          || (verdicts_ahead_q == '0 && watch_verdict_ok));
+      h_watch_described :
+      assert (watch_q != WATCH_QUEUED || (described_q ?
+          (grants_ahead_q == '0 && (judged_watch_q || verdicts_ahead_q < unjudged_q)) :
+          (grants_ahead_q < undescribed_q && !judged_watch_q
+          && 32'(verdicts_ahead_q) == 32'(unjudged_q) + 32'(grants_ahead_q))));
     end
   end
 

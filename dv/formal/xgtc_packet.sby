@@ -1,6 +1,3 @@
-[tasks]
-bmc
-
 [options]
 mode bmc
 depth 15
