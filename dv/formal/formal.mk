@@ -18,7 +18,8 @@ FORMAL_DELINEATE_SVA_RESULTS := $(foreach run,$(FORMAL_DELINEATE_SVA_RUNS),\
   $(FORMAL_OUT)/delineate_$(word 1,$(subst :, ,$(run))).result)
 
 # the allocation lists and packet lengths of the upstream framer
-FORMAL_UPSTREAM_PROOFS := lists packet
+FORMAL_PACKET_TASKS := bmc shape port packer build out produced
+FORMAL_UPSTREAM_PROOFS := lists $(addprefix packet_,$(FORMAL_PACKET_TASKS))
 FORMAL_UPSTREAM_SVA_RUNS := lists_sva_w32:BUILD=4 packet_sva_w32:BUILD=4 packet_sva_w64:BUILD=3
 FORMAL_UPSTREAM_SVA_RESULTS := $(foreach run,$(FORMAL_UPSTREAM_SVA_RUNS),\
   $(FORMAL_OUT)/upstream_$(word 1,$(subst :, ,$(run))).result)
@@ -69,8 +70,10 @@ $(FORMAL_DELINEATE_SVA_RESULTS): $(FORMAL_OUT)/delineate_%.result: FORCE
 	$(call record,formal delineate $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/delineate_$* 1 \
 	  tb_fv_xgtc_delineate -f dv/formal/files_xgtc_delineate.f $(call delineate_sva_parameters,$*))
 
+# a packet task is named after the proof, lists has no tasks
 $(FORMAL_OUT)/upstream_%.result: FORCE
-	$(call record,formal upstream $*,$(SBY) -f -d $(FORMAL_OUT)/upstream_$* dv/formal/xgtc_$*.sby \
+	$(call record,formal upstream $(subst _, ,$*),$(SBY) -f -d $(FORMAL_OUT)/upstream_$* \
+	  dv/formal/xgtc_$(word 1,$(subst _, ,$*)).sby $(word 2,$(subst _, ,$*)) \
 	  && grep -q '^PASS' $(FORMAL_OUT)/upstream_$*/status)
 
 # the testbench is named by the first word of the run
