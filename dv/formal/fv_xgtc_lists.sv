@@ -76,6 +76,7 @@ module fv_xgtc_lists #(
   hbl_sdu_req_t                                                      sdu_req;
   logic                                       [                 3:0] ploam_count;
   hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                        us_events;
+  logic                                       [   Cfg.alloc_ids-1:0] lost_tconts;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hbl_xgtc_bwmap #(
@@ -133,7 +134,8 @@ module fv_xgtc_lists #(
       .ploam_wr_push   (ploam_wr_push),
       .ploam_default   ('0),
       .ploam_count     (ploam_count),
-      .events          (us_events)
+      .events          (us_events),
+      .lost_tconts     (lost_tconts)
   );
 
   // events at this edge, at the ports of the queue, the map, the framer and

@@ -52,18 +52,19 @@ module fv_xgtc_packet #(
 
   // framer
 
-  logic                                                      alloc_pop;
-  logic                                                      m_tvalid;
-  logic                                       [US_LANES-1:0] m_tkeep;
-  logic                                                      m_tlast;
-  logic                                                      sdu_req_valid;
-  logic                                                      s_sdu_tready;
+  logic                                                           alloc_pop;
+  logic                                                           m_tvalid;
+  logic                                       [     US_LANES-1:0] m_tkeep;
+  logic                                                           m_tlast;
+  logic                                                           sdu_req_valid;
+  logic                                                           s_sdu_tready;
   // the stream contents and events are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       [    US_W-1:0] m_tdata;
-  hbl_sdu_req_t                                              sdu_req;
-  logic                                       [         3:0] ploam_count;
-  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                us_events;
+  logic                                       [         US_W-1:0] m_tdata;
+  hbl_sdu_req_t                                                   sdu_req;
+  logic                                       [              3:0] ploam_count;
+  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                     us_events;
+  logic                                       [Cfg.alloc_ids-1:0] lost_tconts;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hbl_xgtc_us_framer #(
@@ -98,7 +99,8 @@ module fv_xgtc_packet #(
       .ploam_wr_push   (ploam_wr_push),
       .ploam_default   ('0),
       .ploam_count     (ploam_count),
-      .events          (us_events)
+      .events          (us_events),
+      .lost_tconts     (lost_tconts)
   );
 
   // events at this edge, at the ports of the framer and the encapsulator
@@ -309,31 +311,31 @@ module fv_xgtc_packet #(
 
   typedef logic [GHOST_BITS-1:0] ghost_t;
 
-  logic   started;
-  logic   watch_ploamu_q;
+  logic started;
+  logic watch_ploamu_q;
   count_t bursts_ahead_q;
-  logic   header_q;
-  logic   trailer_q;
-  logic   taken_last_q;
+  logic header_q;
+  logic trailer_q;
+  logic taken_last_q;
   count_t pending_ahead_q;
   count_t watch_pending_q;
   ghost_t emitted_q;
-  logic   out_watched_q;
+  logic out_watched_q;
   count_t watch_used_q;
   ghost_t skid_in_q;
   ghost_t packed_q;
   ghost_t passed_q;
   ghost_t produced_q;
   ghost_t closed_q;
-  logic   packer_watched;
+  logic packer_watched;
   logic [AHEAD-1:0] owned_q;
   logic [AHEAD-1:0][GRANT_SIZE_BITS-1:0] sizes_q;
-  logic   sizes_ok;
-  logic   owned_ok;
-  logic   build_watched;
-  logic   current_watched;
-  logic   header_fire;
-  logic   trailer_fire;
+  logic sizes_ok;
+  logic owned_ok;
+  logic build_watched;
+  logic current_watched;
+  logic header_fire;
+  logic trailer_fire;
 
   assign started = watch_q inside {WATCH_LISTED, WATCH_SENDING};
   assign packer_watched = header_q && !taken_last_q;
@@ -426,19 +428,19 @@ module fv_xgtc_packet #(
   ghost_t skid_words;
   ghost_t skid_lasts;
   ghost_t skid_watched_lasts;
-  logic   skid_trailing;
+  logic skid_trailing;
   ghost_t packer_words;
   ghost_t out_words;
   ghost_t window_words;
-  logic   window_lasts_ok;
+  logic window_lasts_ok;
   ghost_t pending_lasts;
   ghost_t ahead_lasts;
-  logic   ahead_closed;
+  logic ahead_closed;
   ghost_t open_bursts;
-  logic   newest_last;
+  logic newest_last;
   logic [AHEAD-1:0] in_range;
-  logic   window_budgets_ok;
-  logic   beats_ok;
+  logic window_budgets_ok;
+  logic beats_ok;
 
   always_comb begin
     skid_words = '0;
@@ -447,14 +449,14 @@ module fv_xgtc_packet #(
     skid_trailing = 1'b0;
     for (int i = 0; i < 2; i++) begin
       if (i < int'(u_framer.skid_count_q)) begin
-        skid_trailing = !u_framer.skid_q[u_framer.skid_rd_q ^ 1'(i)].last;
+        skid_trailing = !u_framer.skid_q[u_framer.skid_rd_q^1'(i)].last;
         if (started && skid_lasts == ghost_t'(packets_ahead_q)) begin
           for (int j = 0; j < US_LANES; j++) begin
-            skid_words += ghost_t'(u_framer.skid_q[u_framer.skid_rd_q ^ 1'(i)].keep[j]);
+            skid_words += ghost_t'(u_framer.skid_q[u_framer.skid_rd_q^1'(i)].keep[j]);
           end
-          skid_watched_lasts += ghost_t'(u_framer.skid_q[u_framer.skid_rd_q ^ 1'(i)].last);
+          skid_watched_lasts += ghost_t'(u_framer.skid_q[u_framer.skid_rd_q^1'(i)].last);
         end
-        skid_lasts += ghost_t'(u_framer.skid_q[u_framer.skid_rd_q ^ 1'(i)].last);
+        skid_lasts += ghost_t'(u_framer.skid_q[u_framer.skid_rd_q^1'(i)].last);
       end
     end
     packer_words = (header_q && !taken_last_q) ? ghost_t'(u_framer.fill_q) : '0;
@@ -528,112 +530,143 @@ module fv_xgtc_packet #(
   always_comb begin
     if (rst_n && !first) begin
       // counts
-      h_counts : assert (32'(judged_q) <= DEPTH && (!started || (32'(packets_ahead_q) <= 32'(packets_q)
+      h_counts :
+      assert (32'(judged_q) <= DEPTH && (!started || (32'(packets_ahead_q) <= 32'(packets_q)
           && 32'(bursts_ahead_q) < BURSTS && 32'(pending_ahead_q) <= AHEAD
           && 32'(watch_pending_q) <= AHEAD)));
-      h_packets : assert (32'(u_framer.burst_count_q) <= BURSTS
+      h_packets :
+      assert (32'(u_framer.burst_count_q) <= BURSTS
           && 32'(u_framer.burst_wr_q) == (32'(u_framer.burst_rd_q) + 32'(u_framer.burst_count_q)) % BURSTS
           && 32'(packets_q) == 32'(u_framer.burst_count_q) + 32'(u_framer.build_q != B_HEADER)
           + 32'(u_framer.end_q) + 32'(skid_lasts));
-      h_judged : assert (judged_q == count_t'(u_framer.verdict_count_q) + count_t'(u_framer.rsp_valid_q
+      h_judged :
+      assert (judged_q == count_t'(u_framer.verdict_count_q) + count_t'(u_framer.rsp_valid_q
           && u_framer.rsp_status_q inside {HBL_GRANT_ISSUED, HBL_GRANT_LATE, HBL_GRANT_OVERLAP,
           HBL_GRANT_BAD_FRAME, HBL_GRANT_BAD_PROFILE, HBL_GRANT_FLUSHED})
           && (!u_framer.rsp_valid_q || 32'(u_framer.rsp_status_q) <= 8)
           && 32'(u_framer.verdict_wr_q) == (32'(u_framer.verdict_rd_q) + 32'(u_framer.verdict_count_q)) % DEPTH);
-      h_list_first : assert (u_framer.list_first_q == list_first_q
+      h_list_first :
+      assert (u_framer.list_first_q == list_first_q
           && (list_first_q || u_framer.verdict_count_q != '0)
           && 32'(list_place_q) < DEPTH && list_first_q == (list_place_q == '0));
       // encapsulator: the request window, answer buffer and open allocation
-      h_window : assert (32'(u_framer.u_xgem_tx.pending_count_q) <= AHEAD
+      h_window :
+      assert (32'(u_framer.u_xgem_tx.pending_count_q) <= AHEAD
           && 32'(u_framer.u_xgem_tx.pending_wr_q) == (32'(u_framer.u_xgem_tx.pending_rd_q)
           + 32'(u_framer.u_xgem_tx.pending_count_q)) % AHEAD && window_budgets_ok);
-      h_beats : assert (u_framer.u_xgem_tx.beat_count_q <= 2'd2 && beats_ok
+      h_beats :
+      assert (u_framer.u_xgem_tx.beat_count_q <= 2'd2 && beats_ok
           && (u_framer.u_xgem_tx.beat_count_q != 2'd1 || u_framer.u_xgem_tx.beat_wr_q != u_framer.u_xgem_tx.beat_rd_q)
           && (u_framer.u_xgem_tx.beat_count_q == 2'd1 || u_framer.u_xgem_tx.beat_wr_q == u_framer.u_xgem_tx.beat_rd_q));
-      h_open_alloc : assert (u_framer.u_xgem_tx.remaining_q[1:0] == 2'b00
+      h_open_alloc :
+      assert (u_framer.u_xgem_tx.remaining_q[1:0] == 2'b00
           && (u_framer.u_xgem_tx.state_q == S_OCC ? emitted_q == '0 :
           (u_framer.u_xgem_tx.pending_count_q != '0
           && 32'(emitted_q) + 32'(u_framer.u_xgem_tx.words_left_q) + 32'(u_framer.u_xgem_tx.remaining_q >> 2)
           == 32'(u_framer.u_xgem_tx.pending_head.grant_size)))
           && (u_framer.u_xgem_tx.state_q != S_FILL || u_framer.u_xgem_tx.words_left_q == '0));
-      h_out_count : assert (32'(u_framer.u_xgem_tx.out_count_q) <= US_LANES + 2
+      h_out_count :
+      assert (32'(u_framer.u_xgem_tx.out_count_q) <= US_LANES + 2
           && (!u_framer.u_xgem_tx.out_valid_q || u_framer.u_xgem_tx.out_count_q != '0
           || u_framer.u_xgem_tx.out_burst_end_q)
           && (!(u_framer.u_xgem_tx.out_valid_q && !u_framer.u_xgem_tx.out_burst_end_q)
           || u_framer.u_xgem_tx.pending_count_q != '0 || (!list_first_q && u_framer.verdict_head)));
       // packer and output buffer
-      h_skid : assert (u_framer.skid_count_q <= 2'd2
+      h_skid :
+      assert (u_framer.skid_count_q <= 2'd2
           && (u_framer.skid_count_q != 2'd1 || u_framer.skid_wr_q != u_framer.skid_rd_q)
           && (u_framer.skid_count_q == 2'd1 || u_framer.skid_wr_q == u_framer.skid_rd_q));
-      h_skid_keep : assert ((u_framer.skid_count_q == '0 || u_framer.skid_q[u_framer.skid_rd_q].last
+      h_skid_keep :
+      assert ((u_framer.skid_count_q == '0 || u_framer.skid_q[u_framer.skid_rd_q].last
           || u_framer.skid_q[u_framer.skid_rd_q].keep == '1) && (u_framer.skid_count_q != 2'd2
           || u_framer.skid_q[!u_framer.skid_rd_q].last || u_framer.skid_q[!u_framer.skid_rd_q].keep == '1));
       h_skid_trailing : assert (!skid_trailing || u_framer.build_q != B_HEADER || u_framer.end_q);
-      h_packer : assert (32'(u_framer.fill_q) <= 6
+      h_packer :
+      assert (32'(u_framer.fill_q) <= 6
           && (u_framer.build_q != B_PLOAM || 32'(u_framer.step_q) < PLOAMU_WORDS / 4)
           && (u_framer.build_q != B_HEADER || u_framer.end_q || u_framer.fill_q == '0));
       // the watched burst through the stages
-      h_watch_idle : assert (started || watch_q == WATCH_DONE || (!header_q && !trailer_q
+      h_watch_idle :
+      assert (started || watch_q == WATCH_DONE || (!header_q && !trailer_q
           && !taken_last_q && watch_pending_q == '0 && words_q == '0 && !listing_q && !out_watched_q
           && skid_in_q == '0 && packed_q == '0 && passed_q == '0 && produced_q == '0 && owned_q == '0
           && closed_q == '0));
-      h_watch_order : assert ((!taken_last_q || trailer_q) && (!trailer_q || header_q)
+      h_watch_order :
+      assert ((!taken_last_q || trailer_q) && (!trailer_q || header_q)
           && (words_q == '0 || header_q));
-      h_watch_burst : assert (!started || header_q || (bursts_ahead_q < count_t'(u_framer.burst_count_q)
+      h_watch_burst :
+      assert (!started || header_q || (bursts_ahead_q < count_t'(u_framer.burst_count_q)
           && u_framer.burst_ploamu_q[4'(32'(u_framer.burst_rd_q) + 32'(bursts_ahead_q))] == watch_ploamu_q
           && skid_words == '0 && skid_watched_lasts == '0
           && 32'(packets_ahead_q) == 32'(skid_lasts) + 32'(u_framer.build_q != B_HEADER)
           + 32'(u_framer.end_q) + 32'(bursts_ahead_q)));
-      h_watch_build : assert (!started || !header_q || trailer_q || (u_framer.build_q != B_HEADER
+      h_watch_build :
+      assert (!started || !header_q || trailer_q || (u_framer.build_q != B_HEADER
           && !u_framer.end_q && (u_framer.build_q != B_PLOAM || watch_ploamu_q)
           && skid_watched_lasts == '0 && 32'(packets_ahead_q) == 32'(skid_lasts)));
-      h_watch_last : assert (!started || !header_q || trailer_q || u_framer.build_q != B_TRAILER
+      h_watch_last :
+      assert (!started || !header_q || trailer_q || u_framer.build_q != B_TRAILER
           || (!listing_q && watch_pending_q == '0 && !(u_framer.u_xgem_tx.out_valid_q && out_watched_q)));
-      h_watch_trailer : assert (!started || !trailer_q || (!listing_q && watch_pending_q == '0
+      h_watch_trailer :
+      assert (!started || !trailer_q || (!listing_q && watch_pending_q == '0
           && !(u_framer.u_xgem_tx.out_valid_q && out_watched_q)
           && (taken_last_q ? skid_watched_lasts == 1 && packer_words == '0 :
           (u_framer.end_q && skid_watched_lasts == '0 && 32'(packets_ahead_q) == 32'(skid_lasts)))));
-      h_watch_out : assert (!started || !(u_framer.u_xgem_tx.out_valid_q && out_watched_q)
+      h_watch_out :
+      assert (!started || !(u_framer.u_xgem_tx.out_valid_q && out_watched_q)
           || header_q || u_framer.build_q != B_ALLOCS);
-      h_watch_allocs : assert (!started || !header_q || trailer_q || u_framer.build_q != B_ALLOCS
+      h_watch_allocs :
+      assert (!started || !header_q || trailer_q || u_framer.build_q != B_ALLOCS
           || !u_framer.u_xgem_tx.out_valid_q || out_watched_q);
-      h_window_tail : assert (u_framer.u_xgem_tx.pending_count_q == '0
+      h_window_tail :
+      assert (u_framer.u_xgem_tx.pending_count_q == '0
           || newest_last == (list_first_q || !u_framer.verdict_head));
-      h_watch_next : assert (!started || header_q || bursts_ahead_q != '0
+      h_watch_next :
+      assert (!started || header_q || bursts_ahead_q != '0
           || !(u_framer.build_q inside {B_HEADER, B_TRAILER})
           || (pending_ahead_q == '0 && (!u_framer.u_xgem_tx.out_valid_q || out_watched_q)));
-      h_open_bursts : assert (32'(open_bursts) == 32'(u_framer.burst_count_q)
+      h_open_bursts :
+      assert (32'(open_bursts) == 32'(u_framer.burst_count_q)
           + 32'(u_framer.build_q inside {B_PLOAM, B_ALLOCS}));
-      h_watch_ahead : assert (!started || ((pending_ahead_q == '0 || !out_watched_q) && (header_q ?
+      h_watch_ahead :
+      assert (!started || ((pending_ahead_q == '0 || !out_watched_q) && (header_q ?
           (pending_ahead_q == '0 && (trailer_q || !(u_framer.build_q inside {B_PLOAM, B_ALLOCS})
           || !u_framer.u_xgem_tx.out_valid_q || out_watched_q)) :
           (ahead_closed && 32'(ahead_lasts) + 32'(u_framer.u_xgem_tx.out_valid_q
           && u_framer.u_xgem_tx.out_burst_end_q && !out_watched_q) == 32'(bursts_ahead_q)
           + 32'(u_framer.build_q inside {B_PLOAM, B_ALLOCS})))));
-      h_watch_window : assert (!started || (32'(pending_ahead_q) + 32'(watch_pending_q)
+      h_watch_window :
+      assert (!started || (32'(pending_ahead_q) + 32'(watch_pending_q)
           <= 32'(u_framer.u_xgem_tx.pending_count_q) && window_lasts_ok
           && (!listing_q || 32'(pending_ahead_q) + 32'(watch_pending_q)
           == 32'(u_framer.u_xgem_tx.pending_count_q))
           && (watch_pending_q != '0 || listing_q || trailer_q
           || (header_q && u_framer.build_q == B_TRAILER)
           || (u_framer.u_xgem_tx.out_valid_q && out_watched_q && u_framer.u_xgem_tx.out_burst_end_q))));
-      h_watch_end : assert (!started || !(u_framer.u_xgem_tx.out_valid_q && u_framer.u_xgem_tx.out_burst_end_q
+      h_watch_end :
+      assert (!started || !(u_framer.u_xgem_tx.out_valid_q && u_framer.u_xgem_tx.out_burst_end_q
           && out_watched_q) || (watch_pending_q == '0 && !listing_q));
       h_owned : assert (owned_q == (started ? in_range : '0) && sizes_ok);
-      h_owned_push : assert (!u_framer.u_xgem_tx.pending_push || !owned_q[u_framer.u_xgem_tx.pending_wr_q]);
-      h_owned_pop : assert (!u_framer.u_xgem_tx.pending_pop
+      h_owned_push :
+      assert (!u_framer.u_xgem_tx.pending_push || !owned_q[u_framer.u_xgem_tx.pending_wr_q]);
+      h_owned_pop :
+      assert (!u_framer.u_xgem_tx.pending_pop
           || owned_q[u_framer.u_xgem_tx.pending_rd_q] == current_watched);
-      h_watch_expected : assert (!started || (watch_used_q != '0 && 32'(watch_used_q) <= DEPTH
+      h_watch_expected :
+      assert (!started || (watch_used_q != '0 && 32'(watch_used_q) <= DEPTH
           && 32'(expected_q) <= 2 + PLOAMU_WORDS + 65535 * 32'(watch_used_q)
           && (!listing_q || (watch_used_q == list_place_q && u_framer.verdict_head))));
       h_stage_port : assert (!started || skid_in_q == words_q + skid_words);
       h_stage_packer : assert (!started || packed_q == skid_in_q + packer_words);
-      h_stage_build : assert (!started || packed_q == ghost_t'(header_q) + ghost_t'(trailer_q) + passed_q
+      h_stage_build :
+      assert (!started || packed_q == ghost_t'(header_q) + ghost_t'(trailer_q) + passed_q
           + ((!header_q || !watch_ploamu_q) ? '0 : (!trailer_q && u_framer.build_q == B_PLOAM) ?
           ghost_t'(4 * u_framer.step_q) : ghost_t'(PLOAMU_WORDS)));
       h_stage_out : assert (!started || produced_q == passed_q + out_words);
-      h_stage_produced : assert (!started || produced_q == closed_q + (current_watched ? emitted_q : '0));
-      h_stage_closed : assert (!started || closed_q + window_words + ghost_t'(2)
+      h_stage_produced :
+      assert (!started || produced_q == closed_q + (current_watched ? emitted_q : '0));
+      h_stage_closed :
+      assert (!started || closed_q + window_words + ghost_t'(2)
           + (watch_ploamu_q ? ghost_t'(PLOAMU_WORDS) : '0) == expected_q);
     end
   end

@@ -89,6 +89,7 @@ module tb_fv_xgtc_lists #(
   int unsigned structures_left;
   int unsigned unjudged;
   int unsigned unsent;
+  int unsigned ended;
   logic [BUDGET_BITS-1:0] budgets[$];
   source_beat_t answer[$];
   logic source_held;
@@ -172,6 +173,7 @@ module tb_fv_xgtc_lists #(
         void'(answer.pop_front());
       end
       lists <= lists + 32'(u_fv.commit);
+      ended += 32'(u_fv.m_tvalid && m_tready && u_fv.m_tlast);
       watched_used <= watched_used + 32'(u_fv.pop && u_fv.at_head && u_fv.used);
       watched_dropped <= watched_dropped + 32'(u_fv.pop && u_fv.at_head && !u_fv.used);
       watched_long <= watched_long + 32'(u_fv.pop && u_fv.at_head && u_fv.watch_index_q != '0);
@@ -206,7 +208,8 @@ module tb_fv_xgtc_lists #(
 
     grant_rsp_valid = 1'b0;
     grant_rsp = '0;
-    if (unjudged != 0 && chance(3)) begin
+    // the PHY keeps at most 32 issued grants waiting for their outcome
+    if (unjudged != 0 && unsent < 32 && chance(3)) begin
       grant_rsp_valid = 1'b1;
       case ($urandom_range(
           7, 0
@@ -219,10 +222,11 @@ module tb_fv_xgtc_lists #(
       endcase
       unjudged--;
       unsent += 32'(grant_rsp.status == HBL_GRANT_ISSUED);
-    end else if (unsent != 0 && chance(10)) begin
+    end else if (unsent != 0 && ended != 0 && chance(3)) begin
       grant_rsp_valid  = 1'b1;
       grant_rsp.status = chance(2) ? HBL_GRANT_SENT : HBL_GRANT_ABANDONED;
       unsent--;
+      ended--;
     end
 
     sdu_req_ready = !chance(3);
@@ -266,6 +270,7 @@ module tb_fv_xgtc_lists #(
       structures_left = 0;
       unjudged = 0;
       unsent = 0;
+      ended = 0;
       budgets.delete();
       onu_id_valid = chance(2);
       profile_fec  = 4'($urandom());

@@ -76,6 +76,7 @@ module tb_fv_xgtc_packet #(
   hbl_xgtc_alloc_t queue[$];
   int unsigned unjudged;
   int unsigned unsent;
+  int unsigned ended;
   logic [BUDGET_BITS-1:0] budgets[$];
   source_beat_t answer[$];
   logic source_held;
@@ -189,6 +190,7 @@ module tb_fv_xgtc_packet #(
         void'(answer.pop_front());
       end
       packets <= packets + 32'(u_fv.packet_end);
+      ended += 32'(u_fv.packet_end);
       watched <= watched + 32'(u_fv.watch_beat && u_fv.m_tlast);
       cuts <= cuts + 32'(u_fv.u_framer.u_xgem_tx.budget_cut);
       ploamu_packets <= ploamu_packets + 32'(u_fv.u_framer.ploam_open);
@@ -207,7 +209,8 @@ module tb_fv_xgtc_packet #(
 
     grant_rsp_valid = 1'b0;
     grant_rsp = '0;
-    if (unjudged != 0 && chance(4)) begin
+    // the PHY keeps at most 32 issued grants waiting for their outcome
+    if (unjudged != 0 && unsent < 32 && chance(4)) begin
       grant_rsp_valid = 1'b1;
       case ($urandom_range(
           9, 0
@@ -221,7 +224,7 @@ module tb_fv_xgtc_packet #(
       endcase
       unjudged--;
       unsent += 32'(grant_rsp.status == HBL_GRANT_ISSUED);
-    end else if (unsent != 0 && chance(30)) begin
+    end else if (unsent != 0 && ended != 0 && chance(3)) begin
       grant_rsp_valid = 1'b1;
       case ($urandom_range(
           2, 0
@@ -231,6 +234,7 @@ module tb_fv_xgtc_packet #(
         default: grant_rsp.status = HBL_GRANT_ABANDONED;
       endcase
       unsent--;
+      ended--;
     end
 
     sdu_req_ready = !chance(3);
@@ -270,6 +274,7 @@ module tb_fv_xgtc_packet #(
       answer.delete();
       unjudged = 0;
       unsent = 0;
+      ended = 0;
       onu_id_valid = chance(2);
       repeat (3) @(posedge clk);
       @(negedge clk);

@@ -26,13 +26,14 @@ smtbmc bitwuzla
 read_slang -D SYNTHESIS -D FORMAL -G BUILD=4 --top fv_xgtc_packet hbl_pkg.sv hbl_xgtc_pkg.sv hbl_xgtc_us_framer_pkg.sv hbl_xgtc_ploam_tx.sv hbl_xgem_tx.sv hbl_xgtc_us_framer.sv fv_xgtc_packet.sv
 prep -flatten -top fv_xgtc_packet
 opt_clean
-# The shape task proves the helpers that follow the watched burst through
-# the stages. Each stage task proves the word count of one stage and takes
-# the shape as assumptions, and the length task takes all of them to prove
-# the properties (see the README).
-# The bmc task checks the properties alone to a depth of 15 cycles. In the
-# stage tasks packet_not_long is left out, because the stage counts are held
-# modulo 2^22.
+# The bmc task checks the properties alone to a depth of 15 cycles. The
+# shape task proves the helpers that follow the watched burst through the
+# stages, and each stage task proves the word count of one stage, taking the
+# shape as assumptions. The closed task takes only the request window's
+# helpers. The length task takes all of them to prove packet_length; it
+# waits on closed, which gives no answer in time, so neither runs in make
+# formal (see the README). packet_not_long is left out of the stage tasks,
+# because their counts are held modulo 2^22.
 bmc: chformal -assert -remove c:h_*
 stage: chformal -assert -remove c:p_packet_not_long
 select -set stages c:h_stage_* c:p_packet_length
