@@ -460,3 +460,90 @@ clock-crossing design of the register block and the top.
        ``tx_en`` stays a false path.
      - ``make pnr`` (record line ``crossing_ps``, report
        ``pnr_crossings_WC.txt`` and ``pnr_crossings_BC.txt``).
+
+Review of the framing sublayer plan
+-----------------------------------
+
+The plan of the framing sublayer (``hbl_xgtc`` in the subsystem top
+``hbl_onu``) was reviewed in the same way before its RTL was written, and
+the plan was changed for each case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - FS-1
+     - high
+     - One fragment request per XGEM frame made the requests serial,
+       because each maximum depended on the previous answer. XGS-PON at
+       W = 64 with 4-byte SDUs and a source answering in one cycle gave 6
+       bytes a cycle against 7.48 drained, so a 10,000-word grant fell
+       7.9 KB short and underran at any issue lead.
+     - One request per allocation with its byte budget, several in flight,
+       for issued grants only. The source answers with the occupancy and
+       back-to-back fragments within the budget, each with its descriptor
+       on its first beat.
+     - ``onu_us_line_rate_*`` (XGS-PON W = 64, one and eight allocations a
+       burst, and XG-PON W = 32): back-to-back 1- to 8-byte SDUs fill
+       full-frame grants with the source at 40 cycles, no UNDERRUN, every
+       SDU rebuilt. ``onu_us_line_rate_below_xgspon_w64`` runs one step
+       below the stated ``ISSUE_LEAD``. The framer's own rate is measured
+       by ``xgtc_us_*``.
+   * - FS-2
+     - high
+     - StartTime marks the XGTC burst and the PSBu goes out before it, but
+       the descriptor's start marked the first preamble bit. With three
+       preamble and delimiter blocks every burst went out 6 words late into
+       the next ONU's window, and StartTime below 6 could not be expressed.
+     - The grant descriptor gained ``start_ref``. With it set the first bit
+       after the delimiter is at the start, and u0 moves back by the PSBu
+       of the bank in force at the check, before the frame start if need
+       be. The bandwidth map always sets it.
+     - ``onu_start_ref_*`` (StartTime 0, 1 and near the frame end with 0,
+       1, 2 and 255 repeats, and random repeats), ``us_start_ref_*`` and
+       ``us_start_ref_random_*`` at the four builds, ``us_sched_*`` for
+       both reference values, the grant scheduler's proofs with the bit
+       free. Release 1.0's tests run with the bit at 0 unchanged.
+   * - FS-3
+     - high
+     - The random delay was added to StartTime before the seed was formed,
+       so a serial-number response was scrambled with a seed the OLT could
+       not know (127 draws in 128 failed). A delay could also push the
+       start past the upstream frame, where the PHY rejects it.
+     - The seed keeps the StartTime of the map. The delay is drawn between
+       0 and the smaller of the range and the room left in the frame.
+     - ``onu_random_delay_*`` (StartTimes from 0 to the frame end, ranges up
+       to 65,535): every response sent, descrambled with the seed of the
+       received StartTime, its start within the drawn range and the frame.
+       ``xgtc_bwmap_*`` checks the draw against its own reference.
+   * - FS-4
+     - high
+     - An XGEM header in an uncorrectable codeword decodes as valid about
+       one time in four with a wrong PLI. Delineation then followed it into
+       clean payload, where a false header could match an enabled port and
+       be delivered with errored 0.
+     - A header with any byte from an uncorrectable codeword ends
+       delineation for the rest of the frame and is counted, as an
+       uncorrectable header is.
+     - ``onu_ds_hec_*`` (headers in uncorrectable codewords, random and with
+       a valid HEC: no later frame of that XGTC frame delivered, the count
+       raised, delineation back at the next frame) and ``xgem_rx_*``.
+   * - FS-5
+     - medium
+     - The allocation queue held D + 1 frames of allocations, but a list
+       lives until its packet is built. At the largest delay a long burst
+       of frame n was still being fetched when the map of frame n + 5
+       arrived, so 352 entries were needed against 320 and a burst the PHY
+       would have taken was dropped.
+     - The queue holds ``max_allocs`` x (D + 2) allocations, and a list is
+       freed once its packet is built.
+     - ``onu_us_eqd_max_*``: the delay raised to its largest under traffic,
+       every map holding ``max_allocs`` allocations for the ONU with a long
+       final burst, nothing dropped and every burst sent.
+       ``onu_bwmap_max_*`` fills the queue and the descriptor FIFO and
+       checks the drops.
