@@ -87,8 +87,8 @@ configuration the block was built with.
 
 The XGTC framing sublayer above the PHY is being built as a companion block,
 `hbl_xgtc`, joined to `hbl_onu_phy` in the subsystem top `hbl_onu`.
-`hbl_onu_phy` keeps its ports and can still be instantiated alone, and its
-release 1.0.1 covers the PHY only. In `hbl_onu` today:
+`hbl_onu_phy` keeps its ports and can still be instantiated alone. In
+`hbl_onu`:
 
 - APB address bit 12 selects the framing sublayer's registers
   (`sw/hbl_xgtc_regs.h`), each block with its own clock crossing, and the two
@@ -101,14 +101,22 @@ release 1.0.1 covers the PHY only. In `hbl_onu` today:
 - XGEM frames are delineated at one header per 8 bytes, filtered by a Port-ID
   table and delivered on an AXI4-Stream master with Port-ID, key index,
   options, LF, OMCI, errored, SFC and header position in TUSER.
+- The bandwidth map matches allocation structures in an Alloc-ID table,
+  groups this ONU's allocations into bursts and hands one grant descriptor a
+  burst to the PHY, with the start reference set so that StartTime marks the
+  first word after the delimiter, a random delay for serial-number grants
+  and an allocation queue of `max_allocs` x (D + 2) entries.
+- The upstream framer pairs the PHY's verdicts with the allocation lists,
+  asks the SDU source once per allocation of every issued grant, and builds
+  each packet (XGTC header with Ind, PLOAMu from a transmit FIFO or the
+  default message, DBRu, XGEM frames, idle fill, BIP-32) at exactly the
+  descriptor's length.
 
-The bandwidth map (Alloc-ID table, bursts and chains, grant descriptors,
-random delay and the allocation queue), the upstream framer (XGTC header,
-PLOAMu, DBRu, XGEM encapsulation from the SDU source, idle fill and BIP) and
-the PLOAMu transmit FIFO are built and have testbenches of their own, but
-are not yet connected in `hbl_xgtc`, because the PHY's grant descriptor
-does not yet carry the start-reference bit their grants need. Until then
-`hbl_onu` sends no grant and no upstream payload of its own.
+The PHY's grant descriptor gained a most significant field `start_ref` for
+this. With it at 0 the PHY behaves as in release 1.0.1, whose tests all
+run unchanged, and the `ID` register still reads 1.0.1. The subsystem is
+not yet a release: it has no layout, no measured coverage of its new RTL
+and no planted faults for its connected top, as listed under known issues.
 
 The ports and registers are specified in `doc/interface.rst`, and
 `sw/hbl_onu_phy_regs.h` gives the register map for C. The design review
@@ -403,30 +411,44 @@ every run.
   domain has been seen running for nine line cycles. With a line clock
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
-- The framing sublayer is not complete. Its bandwidth map, upstream framer,
-  XGEM transmit and PLOAMu FIFO pass their own testbenches but are not
-  connected, because the PHY's grant descriptor lacks the start-reference
-  bit, so `hbl_onu` runs no upstream traffic of its own. Its tests through
-  `hbl_onu` cover the downstream direction only (`onu_*` in `dv/tests.list`),
-  and the `hbl_onu` testbench ties off the PHY's delivery and grant ports, so
-  `onu_phy_targets_*` checks the PHY's lock and throughput through counters
-  and the framing sublayer's accepted frames, not beat by beat.
-- `hbl_onu` and the framing sublayer are linted and elaborated at every
-  configuration, but not synthesized, laid out, proved, mutated or measured
-  for coverage yet. The bandwidth map and the upstream units are linted only
-  by their testbenches' wrappers, outside `make lint`.
-- Decisions of the framing sublayer's units that the specification states but
-  no independent check confirms yet: the allocation lists leave the bandwidth
+- The subsystem `hbl_onu` is not yet a release. It is synthesized (`make
+  synth`) but not laid out, `make pnr-gate` runs the PHY only, the line and
+  branch coverage of its new RTL and the framing sublayer's cover points are
+  not measured, and its planted faults are the 14 rows drawn before the
+  bandwidth map and the upstream framer were connected. The layout and
+  gate-level figures above are those of release 1.0.1's PHY.
+- The start reference of the grant descriptor follows the reading of the
+  upstream framing clauses of ITU-T G.987.3 and G.9807.1 given in
+  `doc/interface.rst`. The text of the recommendations was not at hand to
+  confirm that StartTime marks the first word after the delimiter.
+- The proof that every issued packet has exactly its descriptor's length is
+  bounded at depth 15, which reaches only short packets. One step of its
+  unbounded form gave no answer within ten minutes and is left out of `make
+  formal`. The same property runs as an assertion in the simulator, and
+  every packet of the `onu_us_*` tests is compared with the model's at its
+  length.
+- Decisions of the framing sublayer that the specification states but no
+  independent check confirms: the allocation lists leave the bandwidth
   map's queue when their SDU request goes out and wait in the framer's own
-  window of eight until their words are built, which frees queue entries
-  earlier than the end of the packet; the upstream outcome counters count
-  bursts, not T-CONTs; the DBRu CRC-8 starts at 0 with no final inversion;
-  the smallest `ISSUE_LEAD` figures of the upstream framer are worked out
-  from its pipeline and not yet run at the top level.
-- The frame parser's 48-row PLOAM store is read through the RAM wrapper's
-  flop form at a depth that is not a power of two; its read index is held in
-  range, and synthesis still warns that the read could pass the end.
-- The specification of the framing sublayer gives the ports of its internal
-  units (frame parser, XGEM receive, bandwidth map, upstream framer) beside
-  what is seen at the `hbl_onu` ports, because the units are not yet all
-  connected.
+  window of eight until their words are built; the upstream outcome
+  counters count bursts, with a separate count of lost bursts per T-CONT;
+  the DBRu CRC-8 starts at 0 with no final inversion; idle fill uses frames
+  of the largest PLI while at least 16,392 bytes are left.
+- The downstream subsystem tests (`onu_ds_*`, `onu_bwmap_max_*`,
+  `onu_tables_*`, `onu_resets_*`) set the PHY so that it rejects every
+  grant, so their descriptors, drops and counters are checked but no burst
+  is issued. The upstream tests (`onu_us_*`, `onu_start_ref_*`,
+  `onu_random_delay_*`) issue bursts but predict no drop for a full
+  allocation queue or descriptor FIFO, so their maps stay clear of both.
+  Table writes in mid-traffic are placed where the first structure or
+  header that sees them is known, and `onu_tables` does not run at the
+  parameter-range minimum, whose two Alloc-ID entries are too few for it.
+  After a loss of signal the upstream checks are looser until the resync.
+- `onu_us_random` runs 200 frames at XGS-PON W = 64 and XG-PON W = 32 and
+  40 frames at the other two builds (20 at the range builds), and
+  `onu_us_line_rate` runs at XGS-PON W = 64 and XG-PON W = 32 only.
+- The model's stream-checker self-test fails one of its planted changes at
+  seeds 19, 32, 36 and 38 (the change is flagged for a kept byte instead of
+  the planted fault), which CI does not run, as it runs seed 1.
+- The moved start of a `start_ref` grant is tested against the minimum
+  burst spacing to the word, not to the bit.
