@@ -136,8 +136,9 @@ the two parameter-range configurations, for `hbl_onu_phy` and for
 `hbl_onu`), `make test` (unit testbenches,
 top-level tests and model checks), `make elab` (synthesis read of each
 configuration, checking for latches, loops and undriven or multiply driven
-nets), `make formal` (the proofs of the frame synchronizer and the grant
-scheduler, and the same properties in the simulator), the coverage record
+nets), `make formal` (the proofs of the frame synchronizer, the grant
+scheduler, XGEM delineation and the framing sublayer's allocation lists and
+packet lengths, and the same properties in the simulator), the coverage record
 and `make mutants`, and ends with a line `N passed, N failed`. Verilator
 runs every test in `dv/tests.list`, including the top-level tests of the
 parameter-range configurations. The simulator runs every unit testbench
@@ -163,8 +164,8 @@ passing record of its own test as the baseline. A test that fails for a
 known reason is named in `dv/tests_known.list`, reported as KNOWN and listed
 under known issues below.
 
-`make synth` synthesizes the four builds, and `make pnr` lays out the
-whole block of each build (`make pnr-gate` runs each routed netlist from
+`make synth` synthesizes the four builds of `hbl_onu_phy` and of
+`hbl_onu`, and `make pnr` lays out the whole PHY of each build (`make pnr-gate` runs each routed netlist from
 unknown state through reset and one harness test); neither is part of CI.
 The tools, their versions and which one runs each step are described in
 `tools/README.rst`.
@@ -201,6 +202,13 @@ commits given under CI time.
 | `ID` reads 0x4842 and release 1.0.1, `BUILD` the configuration, at the four builds tested | passed | passed | `make test ONLY='regs_id%'` |
 | parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures, random register accesses with the build's limits | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_% regs_%_range_min.%'` |
 | parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_% regs_%_range_max.%'` |
+| framing sublayer downstream through `hbl_onu`: random frames with bit errors, every XGEM frame for the ONU delivered once and bit-identical, every PLOAM in the FIFO, every grant descriptor, drop and counter as the model's | passed, 80 frames at each build and 200 at XGS-PON W = 64 | passed | `make test ONLY='onu_ds_random_%'` |
+| back-to-back minimum XGEM frames over whole frames, none lost | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_ds_line_rate_%'` |
+| framing sublayer upstream through `hbl_onu`: random maps with chains, DBRu and PLOAMu, every burst's bits, edges and verdict as the model's, every SDU of a sent burst rebuilt by the model's OLT receiver once and in order | passed, 200 frames (XG-PON), 40 frames (XGS-PON) | passed, 200 frames (XGS-PON), 40 frames (XG-PON) | `make test ONLY='onu_us_random_%'` |
+| back-to-back 1- to 8-byte SDUs filling full-frame grants, source at 40 cycles, `ISSUE_LEAD` at the stated minimum: no UNDERRUN | passed (XG-PON) | passed (XGS-PON, one and eight allocations a burst) | `make test ONLY='onu_us_line_rate_%'` |
+| StartTime 0, 1 and near the frame end at 0, 1, 2 and 255 repeats with the start reference, first bit after the delimiter at 32 StartTime | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_start_ref_% us_start_ref_%'` |
+| serial-number grants with the random delay, every response sent and descrambled with the received StartTime | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_random_delay_%'` |
+| the PHY's lock, throughput and timestamp targets through `hbl_onu` | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_phy_targets_% onu_tod_capture_%'` |
 | planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 82 killed, 4 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
@@ -215,44 +223,82 @@ grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 85,728 | 17,173 | 15,030 | 6 | +35 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 113,917 | 18,995 | 19,046 | 7 | +876 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 83,182 | 17,054 | 14,762 | 6 | +34 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 110,972 | 18,870 | 18,646 | 7 | +1,098 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 86,171 | 17,178 | 15,088 | 6 | +123 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 114,121 | 19,000 | 19,067 | 7 | +925 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,138 | 17,059 | 14,780 | 6 | +97 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 111,205 | 18,875 | 18,677 | 7 | +1,236 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,635 | 3,565 | 1,733 | 3,493 |
-| frame synchronizer | 306 | 3,322 | 454 | 3,435 |
-| PSBd decoder | 678 | 4,019 | 831 | 4,052 |
-| descrambler | 2,027 | 5,220 | 2,028 | 5,302 |
-| RS decoder control | 1,824 | 5,043 | 1,821 | 4,911 |
-| RS syndromes | 1,863 | 4,650 | 1,847 | 4,839 |
-| RS key equation | 808 | 2,653 | 521 | 2,853 |
-| RS correction | 1,881 | 5,179 | 2,070 | 5,183 |
-| delivery | 2,022 | 4,866 | 1,944 | 4,787 |
-| statistics | 1,184 | 4,353 | 1,143 | 4,351 |
-| grant scheduler | 581 | 1,936 | 543 | 2,197 |
-| frame-time table | 1,116 | 4,331 | 1,295 | 4,507 |
-| grant responses | 1,582 | 4,666 | 1,572 | 4,806 |
-| burst builder | 1,294 | 4,105 | 1,336 | 4,542 |
-| payload buffer | 854 | 3,230 | 689 | 3,335 |
-| burst generator | 1,186 | 3,707 | 1,220 | 3,847 |
-| transmit output | 876 | 3,764 | 1,029 | 4,323 |
-| RS(248,232) encoder | 1,289 | 4,536 | 1,351 | 4,419 |
-| time of day | 700 | 3,873 | 660 | 3,759 |
-| profile registers | 2,120 | 5,255 | 2,062 | 5,179 |
-| registers, line side | 2,067 | 5,223 | 1,531 | 5,198 |
-| registers, APB side | 3,047 | 6,086 | 3,047 | 6,130 |
+| aligner | 1,757 | 3,497 | 1,602 | 3,425 |
+| frame synchronizer | 276 | 3,462 | 390 | 3,465 |
+| PSBd decoder | 666 | 4,119 | 886 | 4,061 |
+| descrambler | 2,254 | 5,240 | 2,037 | 5,251 |
+| RS decoder control | 1,765 | 4,706 | 1,580 | 4,940 |
+| RS syndromes | 1,967 | 4,833 | 1,824 | 5,024 |
+| RS key equation | 955 | 3,215 | 1,028 | 2,877 |
+| RS correction | 2,055 | 5,156 | 2,110 | 4,923 |
+| delivery | 1,724 | 4,768 | 1,937 | 4,866 |
+| statistics | 1,183 | 4,351 | 1,143 | 4,350 |
+| grant scheduler | 432 | 2,159 | 388 | 2,168 |
+| frame-time table | 1,112 | 4,328 | 1,298 | 4,497 |
+| grant responses | 1,594 | 4,795 | 1,603 | 4,796 |
+| burst builder | 1,068 | 4,110 | 1,339 | 4,546 |
+| payload buffer | 765 | 3,334 | 813 | 3,336 |
+| burst generator | 1,164 | 4,022 | 1,240 | 4,168 |
+| transmit output | 718 | 3,617 | 1,060 | 4,222 |
+| RS(248,232) encoder | 1,358 | 4,413 | 1,445 | 4,333 |
+| time of day | 700 | 3,762 | 701 | 3,847 |
+| profile registers | 2,056 | 5,239 | 2,176 | 5,329 |
+| registers, line side | 1,974 | 5,217 | 1,637 | 5,179 |
+| registers, APB side | 3,047 | 6,106 | 3,047 | 6,120 |
 
 At W = 32 the least slack with an ideal clock is in the frame synchronizer
-(its candidates into the state register, 306 ps in XG-PON) and the RS key
-equation and grant scheduler (521 ps and 543 ps in XGS-PON). The synthesis log reports that the
-same netlists built for speed rather than area would have about 1,450 ps
-more at W = 32.
+(its candidates into the state register, 276 ps in XG-PON) and the grant
+scheduler (388 ps in XGS-PON). The synthesis log reports that the same
+netlists built for speed rather than area would have about 1,450 ps more at
+W = 32. These synthesis figures are of commit 77d104c, whose PHY has the
+grant descriptor's start reference. The layout figures below are of release
+1.0.1's PHY (commit 68edfc0), before that change, and have not been rerun.
+
+The subsystem `hbl_onu` (the PHY and the framing sublayer) is synthesized
+in the same way (`make synth`, records `build/synth/onu_<build>.result`).
+It holds the PHY's macros and three more for the bandwidth map's
+allocation queue. Every build meets the clock by the estimate, XGS-PON at
+W = 32 by 7 ps and XG-PON at W = 32 by 24 ps, with the grant scheduler and
+the allocation queue's read of the framer's verdict pointer as the
+tightest paths. Synthesis for speed would have about 1,800 ps more at
+W = 32.
+
+| Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
+|---|---|---|---|---|---|---|---|
+| XG-PON, W = 32 | 311.04 MHz | 158,463 | 37,274 | 27,385 | 9 | +24 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 189,469 | 40,293 | 31,974 | 10 | +1,102 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 155,785 | 37,160 | 27,083 | 9 | +7 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 189,189 | 40,173 | 31,810 | 10 | +890 ps | `make synth` |
+
+The worst path of each framing sublayer unit in `hbl_onu`, as the slack
+at its endpoints with an ideal clock, in ps:
+
+| Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
+|---|---|---|---|---|
+| frame parser | 1,760 | 5,033 | 1,946 | 4,891 |
+| PLOAM receive FIFO | 1,724 | 5,006 | 1,822 | 4,937 |
+| XGEM delineation | 910 | 4,049 | 854 | 3,980 |
+| XGEM receive | 1,488 | 3,526 | 1,291 | 3,562 |
+| bandwidth map | 1,991 | 5,230 | 1,987 | 5,212 |
+| grant descriptor and delay | 1,151 | 4,542 | 1,048 | 4,261 |
+| allocation queue | 421 | 3,500 | 469 | 3,591 |
+| upstream framer | 736 | 3,766 | 729 | 3,756 |
+| XGEM transmit | 881 | 3,898 | 447 | 3,949 |
+| PLOAM transmit FIFO | 2,120 | 5,374 | 2,108 | 5,416 |
+| framing tables | 1,766 | 5,295 | 1,976 | 5,138 |
+| framing counters | 1,658 | 4,876 | 1,640 | 4,903 |
+| framing registers, line side | 1,435 | 4,741 | 1,388 | 4,380 |
+| framing registers, APB side | 3,056 | 6,107 | 3,056 | 6,148 |
 
 The whole block of each build is laid out from one flow configuration
 (`syn/pnr/config.mk`, which takes the build) and the top's constraints
