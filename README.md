@@ -209,10 +209,10 @@ commits given under CI time.
 | StartTime 0, 1 and near the frame end at 0, 1, 2 and 255 repeats with the start reference, first bit after the delimiter at 32 StartTime | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_start_ref_% us_start_ref_%'` |
 | serial-number grants with the random delay, every response sent and descrambled with the received StartTime | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_random_delay_%'` |
 | the PHY's lock, throughput and timestamp targets through `hbl_onu` | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_phy_targets_% onu_tod_capture_%'` |
-| planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 82 killed, 4 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
+| planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 83 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
-| RTL line and branch coverage over the unit testbenches, and the test plan's cover points over them and the 35 tests of `dv/tests_coverage.list` (framing sublayer included) | 99.4 % of line points (1,121 of 1,128), 99.7 % of branch points (1,288 of 1,292), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
+| RTL line and branch coverage over the unit testbenches, and the test plan's cover points over them and the 35 tests of `dv/tests_coverage.list` (framing sublayer included) | 99.4 % of line points (1,134 of 1,141), 99.7 % of branch points (1,310 of 1,314), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue), measured on release 1.0's RTL and not rerun on 1.0.1 | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
@@ -343,55 +343,50 @@ and `make coverage` can also be run on their own.
 
 ### CI time
 
-A two-job run of `.ci/run` (`JOBS=2`, pinned to two cores with `taskset`,
-on a clean clone with an empty HOME and no compiler cache carried over) of
-commit ae4b95d took 92.2 minutes (5,531 s) and ended with 467 passed and 1
-failed. The one failure was the planted-fault record: row M21 reported its
-line gone, because the PSync loss fix rewrote that line of the frame
-synchronizer. The row was removed and replaced by M104, which is killed.
-The rest of the machine was idle for the first 58 minutes of the run. After
-that, on the other six cores, the new planted faults of the framing
-sublayer ran (a few minutes of one or two cores) and one equivalence proof
-ran for about ten minutes on four cores. On eight cores `.ci/run` of
-commit 525dca7 (the same checks, with the mutant table as it is now) ended
-with 468 passed and 0 failed in 26.1 minutes (1,566 s); two cores of the
-eight ran the simulator runs of `ds_los_at_psync` for four minutes of it.
-The later commits add those two simulator runs to `dv/tests_sim.list` (both
-pass, 53 s at W = 32) and change documents.
+On eight cores `.ci/run` of commit 4bbc4e5 (a clean clone, CI=true, an
+empty HOME and no compiler cache carried over, with the machine otherwise
+idle) ended with 548 passed and 0 failed in 25.9 minutes (1,553 s). Later
+commits change only the README.
 
-The checks of that run take about 10,900 CPU-seconds, read from the
-processor times that every test and harness log ends with: 3,980 in plain
-Verilator runs (237), 1,630 in the Verilator runs of the unit testbenches
-with coverage (50), 2,070 in the simulator (121 runs), 1,990 in the 14
-harness builds, 180 in the model-check scripts, about 500 in the proofs,
-and the rest in the planted faults, lint and elaboration. Of these, the
-framing sublayer's tests and harness builds take about 1,380 (its unit
-testbenches 780, the `hbl_onu` harness builds 310 and its tests 300).
+The checks of that run take about 12,000 CPU-seconds, read from the
+processor times that every test, harness and proof log ends with: 4,590 in
+plain Verilator runs (295), 1,390 in the Verilator runs of the unit
+testbenches with coverage (50), 1,930 in the simulator (128 runs), 2,980 in
+the 18 harness builds, 140 in the model-check scripts, about 520 in the
+proofs, and the rest in the planted faults, lint and elaboration. Of these,
+the framing sublayer's tests, harness builds and proofs take about 3,560
+(its unit testbenches and the `hbl_onu` tests 1,330 in plain Verilator
+runs, 460 in the coverage runs and 450 in the simulator, the eight
+`hbl_onu` harness builds 1,150, and its proofs 170), against 1,380 in
+release 1.0.1. Against the 10,900 CPU-seconds
+of release 1.0.1, whose two-job run (`JOBS=2`, pinned to two cores with
+`taskset`, of commit ae4b95d) took 92.2 minutes, this puts a two-job run
+at about 102 minutes. The two-job run has not been measured on this
+commit.
 
-Against release 1.0 (12,300 CPU-seconds, 98.2 minutes on two cores beside
-other work), the coverage runs lost the Galois-field counters of the
-packages and the second harness build of each width now starts after the
-first, so the compiler cache serves it. The two top-level coverage builds
-are gone from CI, because the unit testbenches alone give the line and
-branch figures, and the eight longest simulator runs at W = 32 moved to
-`make test-all` (named under Build and test). The Python checks build the
-HEC code on a field computed in Python, which saves 15 s of JIT build in
-every run.
+The release 1.0.1 cuts stay in place: the coverage runs leave the
+Galois-field counters of the packages uninstrumented, the unit testbenches
+alone give the line and branch figures, harness builds start longest
+first, the eight longest simulator runs at W = 32 whose kind also runs at
+W = 64 are left to `make test-all` (named under Build and test), and the
+Python checks build the HEC code on a field computed in Python.
 
 ## Known issues
 
-- A two-job CI run takes 92 minutes, against the target of 60, and eight
-  cores take 26 (see CI time). This is the second attempt at the target, after the coverage
-  rework and the simulator list cut, and the framing sublayer's tests and
-  harness builds added about 11 minutes of it. Why a coverage run cost five
-  to nine times a plain one was measured: 92,000 of the 105,000 counter
-  increments of the coverage harness went to points in package functions
-  (the Galois-field multiplies of the RS decoder), which Verilator never
-  writes to the data, and one file of the W = 32 coverage harness took 156 s
-  to compile at -O2. The next cuts that keep every check: the simulator's
-  top-level runs cost three to six times their Verilator runs, the 14
-  harness builds take about 2,000 CPU-seconds, and `delivered_reedsolo`
-  reruns `ds_uncorrectable` with a dump where it could read the test's own.
+- CI misses its target of 60 minutes on two cores. Release 1.0.1's
+  two-job run took 92 minutes, after two attempts at the target. The
+  framing sublayer's tests, harness builds and proofs now take about 3,560
+  of 12,000 CPU-seconds, which puts a two-job run at about 102 minutes (see CI time,
+  estimated, not measured), inside the 120-minute limit of a CI run but not
+  well inside it. The next cuts that keep every check: the simulator's
+  top-level runs cost three to six times their Verilator runs (the 13
+  simulator runs of the parameter-range builds and their two harness
+  builds take about 430 CPU-seconds), the 18 harness builds take about
+  3,000 CPU-seconds, and `delivered_reedsolo` reruns `ds_uncorrectable` with
+  a dump where it could read the test's own. Why a coverage run cost five
+  to nine times a plain one was measured in release 1.0.1: 92,000 of the
+  105,000 counter increments of the coverage harness went to points in
+  package functions, which Verilator never writes to the data.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
@@ -444,10 +439,15 @@ every run.
   the burst has FEC and is loaded with the FEC flag, so the fault cannot be
   seen, but its equivalence proof did not finish in time. Row M92 survives
   and is waived with its reason in `dv/mutants/waivers.tsv`, which now holds
-  the table's limit of two. The equivalence of M32 and M96 is proved one
+  the table's limit of two. The equivalence of M32 is proved one
   partition at a time by the SAT solver of Yosys, which takes undefined
   values as free instead of propagating them as the proofs of M49 and M54
-  do, and M96's proof leaves the bandwidth map's FIFO out as a black box.
+  do. M96 was proved equivalent in the same way (`dv/mutants/equivalent/M96.eqy`,
+  with the bandwidth map's FIFO as a black box) while the descriptor had
+  no field left at its default. Since the descriptor gained `start_ref`,
+  which the bandwidth map's descriptor register leaves at 0 and `hbl_xgtc`
+  sets, the fault sets that field, and the bandwidth map's testbench kills
+  it.
 - When the line domain enters reset, the APB side ends an access at once
   from an asynchronously asserted flag that drives `pready` and `pslverr`,
   and the APB-side clock-stop force gates `tx_en` with no line clock edge.
