@@ -490,6 +490,17 @@ Python checks build the HEC code on a field computed in Python.
   header that sees them is known, and `onu_tables` does not run at the
   parameter-range minimum, whose two Alloc-ID entries are too few for it.
   After a loss of signal the upstream checks are looser until the resync.
+- The burst-timing target (10,000 random grants, every burst to the bit) is
+  measured at the PHY's own top (`us_random_*`), not yet through `hbl_onu`.
+  Through `hbl_onu` the grants come from bandwidth maps, and the maps of
+  `onu_us_random` average about two bursts a frame: its CI runs check 458
+  (XGS-PON W = 64) and 495 (XG-PON W = 32) bursts, every one exact, and a
+  450-frame run of each by hand (`make -f dv/top/top.mk BUILD=onu_xgspon_w64
+  TEST=onu_us_random PLUSARGS='+frames=450 +bursts=30'`, and the same at
+  `onu_xgpon_w32`) checked 991 and 1,143, every one exact. A map with
+  enough bursts a frame to reach 10,000 grants in CI time is not built yet.
+- The framing sublayer counts the bursts lost after their packet was built,
+  per T-CONT (`TCONT_LOST`), but not the bytes they held.
 - `onu_us_random` runs 200 frames at XGS-PON W = 64 and XG-PON W = 32 and
   40 frames at the other two builds (20 at the range builds), and
   `onu_us_line_rate` runs at XGS-PON W = 64 and XG-PON W = 32 only.
