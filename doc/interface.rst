@@ -2941,7 +2941,20 @@ Events
 
 A burst that ends UNDERRUN or ABANDONED also counts once in ``TCONT_LOST``\ a
 for every T-CONT a that has an allocation in it, however many. Its packet has
-been built by then, so the bytes that the source gave for it are lost.
+been built by then, so the bytes that the source gave for it are lost. For
+every allocation of T-CONT a in such a burst, ``TCONT_LOST_BYTES``\ a adds
+the PLI of every XGEM frame other than an idle frame that the framer put into
+that allocation. These are the SDU bytes the OLT would have received, without
+headers or padding. A fragment cut at its budget counts the PLI written in its
+header. A burst that ends SENT, and a grant rejected or flushed before its
+verdict, adds nothing. The total is added a few cycles after the outcome,
+one allocation every second cycle.
+
+The framer keeps the byte total of every allocation it has built until its
+burst's outcome, for as many allocations as the allocation queue holds,
+rounded up to a power of two (512 in the shipped builds). When that many are
+waiting for their outcomes, the next allocation waits to close until an
+outcome frees a place.
 
 Errors and mode changes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2980,8 +2993,9 @@ Errors and mode changes
        the start reference places it.
    * - burst abandoned or underrun after its packet was fetched
      - Counted in BURSTS_UNDERRUN or BURSTS_ABANDONED, and in
-       ``TCONT_LOST``\ a for each of its T-CONTs. BURST_UNDERRUN or
-       BURST_ABANDONED is raised.
+       ``TCONT_LOST``\ a for each of its T-CONTs. The SDU bytes of each of
+       its allocations are added to ``TCONT_LOST_BYTES``\ a of the
+       allocation's T-CONT. BURST_UNDERRUN or BURST_ABANDONED is raised.
    * - line reset
      - The line logic of both blocks restarts. The allocation queue and open
        bursts are cleared, and the SDU requests and answers in flight are
@@ -3119,6 +3133,11 @@ framing sublayer's fields of the configuration.
    * - 0x400 + 4a, a below ``alloc_ids``
      - ``ALLOC_ENTRY``\ a
      - RW
+     - line
+     - 0
+   * - 0x480 + 4a, a below ``alloc_ids``
+     - ``TCONT_LOST_BYTES``\ a
+     - RO
      - line
      - 0
    * - 0x800 + 4p, p below ``xgem_ports``
@@ -3432,8 +3451,9 @@ started and none that occurred after the write completed.
      - PLOAMu messages sent as the default message
 
 ``TCONT_LOST``\ a counts the bursts with an allocation of T-CONT a that ended
-UNDERRUN or ABANDONED. It is 32 bits, wraps, and is copied by the same
-snapshot as the counters above.
+UNDERRUN or ABANDONED. ``TCONT_LOST_BYTES``\ a counts the SDU bytes that
+those bursts carried for T-CONT a, as given under Events. Both are 32 bits,
+wrap, and are copied by the same snapshot as the counters above.
 
 Framing sublayer interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

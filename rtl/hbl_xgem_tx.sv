@@ -35,7 +35,11 @@ module hbl_xgem_tx #(
     output logic                          [BUNDLE_WORDS-1:0][31:0] out_words,
     output logic                          [ BUNDLE_BITS-1:0]       out_count,
     output logic                                                   out_burst_end,
-    output logic                                                   budget_cut
+    output logic                                                   budget_cut,
+    // PLI total of each allocation's SDU fragments, as it closes
+    input  logic                                                   bytes_room,
+    output logic                                                   bytes_valid,
+    output hbl_xgtc_pkg::hbl_alloc_sdu_t                           bytes
 );
 
   import hbl_xgtc_pkg::*;
@@ -58,6 +62,7 @@ module hbl_xgem_tx #(
   typedef logic [BUNDLE_WORDS-1:0][31:0] bundle_t;
 
   typedef struct packed {
+    logic [TCONT_BITS-1:0]      tcont;
     logic                       dbru;
     logic [BUDGET_BITS-1:0]     budget;
     logic [GRANT_SIZE_BITS-1:0] grant_size;
@@ -109,6 +114,7 @@ module hbl_xgem_tx #(
 
   assign dbru_sent = alloc.dbru && (alloc.grant_size != '0);
   assign pending_in = '{
+          tcont: alloc.tcont,
           dbru: dbru_sent,
           budget: {alloc.grant_size - GRANT_SIZE_BITS'(dbru_sent), 2'b00},
           grant_size: alloc.grant_size,
@@ -244,6 +250,8 @@ module hbl_xgem_tx #(
   frame_words_t                    payload_count;
   logic                            payload_zero;
   logic                            close;
+  logic                            counted;
+  logic          [   PLI_BITS-1:0] counted_pli;
   bundle_t                         words_d;
   logic          [BUNDLE_BITS-1:0] count_d;
 
@@ -288,6 +296,8 @@ module hbl_xgem_tx #(
     beat_pop      = 1'b0;
     pending_pop   = 1'b0;
     close         = 1'b0;
+    counted       = 1'b0;
+    counted_pli   = '0;
 
     unique case (state_q)
       S_OCC: begin
@@ -313,6 +323,8 @@ module hbl_xgem_tx #(
           if (beat.user.frag_start && !discard_q) begin
             if (frag_fits) begin
               with_header   = 1'b1;
+              counted       = 1'b1;
+              counted_pli   = frag.length;
               header        = xgem_header(frag.length, frag.port_id, frag.sdu_end);
               payload_count = min_words(LANE_COUNT, frag_words);
               words_left_d  = frag_words - payload_count;
@@ -322,6 +334,8 @@ module hbl_xgem_tx #(
               cut           = 1'b1;
               discard_d     = 1'b1;
               with_header   = 1'b1;
+              counted       = 1'b1;
+              counted_pli   = PLI_BITS'(cut_payload);
               header        = xgem_header(PLI_BITS'(cut_payload), frag.port_id, 1'b0);
               payload_count = min_words(LANE_COUNT, frame_words_t'(cut_payload >> 2));
               words_left_d  = frame_words_t'(cut_payload >> 2) - payload_count;
@@ -353,8 +367,9 @@ module hbl_xgem_tx #(
         end
       end
 
+      // an allocation closes only with room for its byte total
       S_FILL: begin
-        if (advance) begin
+        if (advance && (remaining_q >= HEADER_BYTES || bytes_room)) begin
           emit = 1'b1;
           if (remaining_q >= HEADER_BYTES) begin
             with_header = 1'b1;
@@ -454,6 +469,38 @@ module hbl_xgem_tx #(
   assign out_burst_end = out_burst_end_q;
   assign budget_cut    = budget_cut_q;
 
+  // byte totals
+
+  // The PLI is summed a cycle after its header, off the budget path. No
+  // header is counted in the cycle of a close, so the total is complete one
+  // cycle after it.
+  logic    [  PLI_BITS-1:0] counted_pli_q;
+  budget_t                  total_q;
+  logic                     closed_q;
+  logic    [TCONT_BITS-1:0] closed_tcont_q;
+  logic                     closed_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted_pli_q  <= '0;
+      total_q        <= '0;
+      closed_q       <= 1'b0;
+      closed_tcont_q <= '0;
+      closed_last_q  <= 1'b0;
+    end else begin
+      counted_pli_q <= counted ? counted_pli : '0;
+      closed_q      <= close;
+      if (close) begin
+        closed_tcont_q <= pending_head.tcont;
+        closed_last_q  <= pending_head.last;
+      end
+      total_q <= closed_q ? '0 : total_q + budget_t'(counted_pli_q);
+    end
+  end
+
+  assign bytes_valid = closed_q;
+  assign bytes = '{tcont: closed_tcont_q, bytes: total_q, last: closed_last_q};
+
 `ifndef SYNTHESIS
   // words of the allocation at the head, for the length check
   logic [GRANT_SIZE_BITS:0] alloc_words_q;
@@ -514,6 +561,14 @@ module hbl_xgem_tx #(
       (pending_count_q == '0 || pending_count_q == AHEAD_COUNT_BITS'(AHEAD)) |->
       pending_wr_q == pending_rd_q)
   else $error("request window pointers disagree with the count");
+
+  ap_bytes_room :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> bytes_room)
+  else $error("an allocation closed with no room for its byte total");
+
+  ap_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) closed_q |-> !close && counted_pli_q == '0)
+  else $error("an allocation closed in the cycle after another, or after a counted header");
 
   ap_close_pops_request :
   assert property (@(posedge clk) disable iff (!rst_n) pending_pop |-> pending_count_q != '0)

@@ -174,6 +174,9 @@ module hbl_xgtc #(
   hbl_bwmap_event_t bwmap_events;
   hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t us_events;
   logic [Cfg.alloc_ids-1:0] lost_tconts;
+  logic lost_bytes_valid;
+  logic [TCONT_BITS-1:0] lost_bytes_tcont;
+  logic [BUDGET_BITS-1:0] lost_bytes;
   logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count;
 
   hbl_xgtc_regs #(
@@ -210,6 +213,9 @@ module hbl_xgtc #(
       .xgem_rx_events  (xgem_rx_events),
       .us_events       (us_events),
       .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes),
       .fec_on          (fec_on),
       .random_range    (random_range),
       .random_seed     (random_seed),
@@ -303,7 +309,10 @@ module hbl_xgtc #(
       .ploam_default   (ploam_default),
       .ploam_count     (ploam_tx_count),
       .events          (us_events),
-      .lost_tconts     (lost_tconts)
+      .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes)
   );
 
 `ifndef SYNTHESIS

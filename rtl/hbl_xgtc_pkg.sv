@@ -188,6 +188,13 @@ package hbl_xgtc_pkg;
 
   localparam int unsigned BUDGET_BITS = GRANT_SIZE_BITS + 2;
 
+  // SDU bytes that the framer put into one allocation, the sum of its PLIs
+  typedef struct packed {
+    logic [TCONT_BITS-1:0]  tcont;
+    logic [BUDGET_BITS-1:0] bytes;
+    logic                   last;
+  } hbl_alloc_sdu_t;
+
   typedef struct packed {
     logic [TCONT_BITS-1:0]  tcont;
     logic [BUDGET_BITS-1:0] budget;

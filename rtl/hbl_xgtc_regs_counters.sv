@@ -1,13 +1,15 @@
 module hbl_xgtc_regs_counters #(
     parameter  int unsigned COUNT      = hbl_xgtc_regs_pkg::COUNTERS,
+    parameter  int unsigned STEP_BITS  = 1,
     localparam int unsigned INDEX_BITS = (COUNT > 1) ? $clog2(COUNT) : 1
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                     [     COUNT-1:0] events,
-    input  logic                                      snapshot,
-    input  logic                     [INDEX_BITS-1:0] index,
-    output hbl_xgtc_regs_pkg::data_t                  rdata
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    // amount added to each count this cycle
+    input  logic                     [     COUNT-1:0][STEP_BITS-1:0] events,
+    input  logic                                                     snapshot,
+    input  logic                     [INDEX_BITS-1:0]                index,
+    output hbl_xgtc_regs_pkg::data_t                                 rdata
 );
 
   import hbl_xgtc_regs_pkg::*;
@@ -22,8 +24,8 @@ module hbl_xgtc_regs_counters #(
       counts <= '0;
     end else begin
       for (int unsigned counter = 0; counter < COUNT; counter++) begin
-        if (events[counter]) begin
-          counts[counter] <= counts[counter] + 1'b1;
+        if (events[counter] != '0) begin
+          counts[counter] <= counts[counter] + DATA_BITS'(events[counter]);
         end
       end
     end

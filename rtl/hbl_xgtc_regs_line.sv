@@ -32,6 +32,9 @@ module hbl_xgtc_regs_line #(
     input hbl_xgtc_pkg::hbl_xgem_rx_event_t xgem_rx_events,
     input hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t us_events,
     input logic [Cfg.alloc_ids-1:0] lost_tconts,
+    input logic lost_bytes_valid,
+    input logic [hbl_xgtc_pkg::TCONT_BITS-1:0] lost_bytes_tcont,
+    input logic [hbl_xgtc_pkg::BUDGET_BITS-1:0] lost_bytes,
     // upstream settings
     output logic [hbl_xgtc_regs_pkg::FEC_PROFILES-1:0] fec_on,
     output logic [hbl_xgtc_regs_pkg::RANDOM_RANGE_BITS-1:0] random_range,
@@ -132,11 +135,13 @@ module hbl_xgtc_regs_line #(
   logic [RX_WORD_BITS-1:0] default_index;
   logic [COUNTER_INDEX_BITS-1:0] counter_index;
   logic [TCONT_INDEX_BITS-1:0] tcont_index;
+  logic [TCONT_INDEX_BITS-1:0] tcont_bytes_index;
   logic rx_hit;
   logic tx_hit;
   logic default_hit;
   logic counter_hit;
   logic tcont_hit;
+  logic tcont_bytes_hit;
 
   assign write_strobe  = access_valid && access.write;
   assign read_strobe   = access_valid && !access.write;
@@ -151,6 +156,9 @@ module hbl_xgtc_regs_line #(
   assign default_hit   = in_window(access.word, REG_PLOAM_DEFAULT, MESSAGE_WORDS);
   assign counter_hit   = in_window(access.word, REG_COUNTER_BASE, COUNTERS);
   assign tcont_hit     = in_window(access.word, REG_TCONT_LOST_BASE, Cfg.alloc_ids);
+
+  assign tcont_bytes_index = TCONT_INDEX_BITS'(access.word - word_of(REG_TCONT_LOST_BYTES_BASE));
+  assign tcont_bytes_hit   = in_window(access.word, REG_TCONT_LOST_BYTES_BASE, Cfg.alloc_ids);
 
   function automatic logic hit(word_t word, addr_t addr);
     return word == word_of(addr);
@@ -358,6 +366,46 @@ module hbl_xgtc_regs_line #(
       .rdata   (tcont_rdata)
   );
 
+  // lost bytes, added to the counter of their T-CONT
+
+  typedef logic [hbl_xgtc_pkg::BUDGET_BITS-1:0] bytes_t;
+
+  logic                                  lost_bytes_valid_q;
+  logic   [hbl_xgtc_pkg::TCONT_BITS-1:0] lost_bytes_tcont_q;
+  bytes_t                                lost_bytes_q;
+  bytes_t [           Cfg.alloc_ids-1:0] lost_amounts;
+  data_t                                 tcont_bytes_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_bytes_valid_q <= 1'b0;
+      lost_bytes_tcont_q <= '0;
+      lost_bytes_q       <= '0;
+    end else begin
+      lost_bytes_valid_q <= lost_bytes_valid;
+      lost_bytes_tcont_q <= lost_bytes_tcont;
+      lost_bytes_q       <= lost_bytes;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < int'(Cfg.alloc_ids); t++) begin
+      lost_amounts[t] = (lost_bytes_valid_q && lost_bytes_tcont_q == hbl_xgtc_pkg::TCONT_BITS'(t)) ? lost_bytes_q : '0;
+    end
+  end
+
+  hbl_xgtc_regs_counters #(
+      .COUNT    (Cfg.alloc_ids),
+      .STEP_BITS(hbl_xgtc_pkg::BUDGET_BITS)
+  ) u_tcont_bytes_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .events  (lost_amounts),
+      .snapshot(snapshot),
+      .index   (tcont_bytes_index),
+      .rdata   (tcont_bytes_rdata)
+  );
+
   // interrupts
 
   irq_t events;
@@ -416,6 +464,8 @@ module hbl_xgtc_regs_line #(
       rdata = counter_rdata;
     end else if (tcont_hit) begin
       rdata = tcont_rdata;
+    end else if (tcont_bytes_hit) begin
+      rdata = tcont_bytes_rdata;
     end else begin
       unique case (access.word)
         word_of(

@@ -35,6 +35,7 @@ package hbl_xgtc_regs_pkg;
   localparam addr_t REG_COUNTER_BASE = 12'h300;
   localparam addr_t REG_TCONT_LOST_BASE = 12'h380;
   localparam addr_t REG_ALLOC_BASE = 12'h400;
+  localparam addr_t REG_TCONT_LOST_BYTES_BASE = 12'h480;
   localparam addr_t REG_PORT_BASE = 12'h800;
 
   // PLOAM windows: 12 message words, then the errored mark and SFC
@@ -189,6 +190,8 @@ package hbl_xgtc_regs_pkg;
         word, REG_TCONT_LOST_BASE, cfg.alloc_ids
     ) || in_window(
         word, REG_ALLOC_BASE, cfg.alloc_ids
+    ) || in_window(
+        word, REG_TCONT_LOST_BYTES_BASE, cfg.alloc_ids
     ) || in_window(
         word, REG_PORT_BASE, cfg.xgem_ports
     );

@@ -51,7 +51,11 @@ module hbl_xgtc_us_framer #(
     output logic [COUNT_BITS-1:0] ploam_count,
     output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events,
     // T-CONTs of a burst that ended UNDERRUN or ABANDONED, one pulse
-    output logic [Cfg.alloc_ids-1:0] lost_tconts
+    output logic [Cfg.alloc_ids-1:0] lost_tconts,
+    // SDU bytes of one allocation of such a burst
+    output logic lost_bytes_valid,
+    output logic [hbl_xgtc_pkg::TCONT_BITS-1:0] lost_bytes_tcont,
+    output logic [hbl_xgtc_pkg::BUDGET_BITS-1:0] lost_bytes
 );
 
   import hbl_pkg::*;
@@ -73,6 +77,10 @@ module hbl_xgtc_us_framer #(
   localparam int unsigned OUTCOME_DEPTH = 32;
   localparam int unsigned OUTCOME_BITS = $clog2(OUTCOME_DEPTH);
   localparam int unsigned OUTCOME_COUNT_BITS = $clog2(OUTCOME_DEPTH + 1);
+  localparam int unsigned BYTES_BITS = $clog2(VERDICT_DEPTH);
+  localparam int unsigned BYTES_DEPTH = 1 << BYTES_BITS;
+  localparam int unsigned BYTES_COUNT_BITS = BYTES_BITS + 1;
+  localparam int unsigned BYTES_WIDTH = $bits(hbl_alloc_sdu_t);
   localparam int unsigned IND_PLOAM_QUEUE = 8;
   localparam int unsigned IND_DYING_GASP = 0;
 
@@ -272,6 +280,10 @@ module hbl_xgtc_us_framer #(
   logic                      xgem_out_burst_end;
   logic                      budget_cut;
 
+  logic                      bytes_room;
+  logic                      bytes_push;
+  hbl_alloc_sdu_t            bytes_in;
+
   hbl_xgem_tx #(
       .Cfg        (Cfg),
       .sdu_req_t  (sdu_req_t),
@@ -296,8 +308,79 @@ module hbl_xgtc_us_framer #(
       .out_words    (xgem_out_words),
       .out_count    (xgem_out_count),
       .out_burst_end(xgem_out_burst_end),
-      .budget_cut   (budget_cut)
+      .budget_cut   (budget_cut),
+      .bytes_room   (bytes_room),
+      .bytes_valid  (bytes_push),
+      .bytes        (bytes_in)
   );
+
+  // byte totals of the allocations built, until their burst's outcome
+
+  // At least as deep as the allocation queue, so a whole list fits, and a
+  // power of two so that the pointers stay in range from any start. When it
+  // is full the next close waits for an outcome.
+  logic           [      BYTES_BITS-1:0] bytes_wr_q;
+  logic           [      BYTES_BITS-1:0] bytes_rd_q;
+  logic           [BYTES_COUNT_BITS-1:0] bytes_count_q;
+  logic                                  bytes_read;
+  logic                                  bytes_read_q;
+  logic           [     BYTES_WIDTH-1:0] bytes_head_raw;
+  hbl_alloc_sdu_t                        bytes_head;
+
+  // closes are at least two cycles apart, so a close sees the push of the one before
+  assign bytes_room = (bytes_count_q != BYTES_COUNT_BITS'(BYTES_DEPTH));
+
+  hbl_ram_1r1w #(
+      .DEPTH(BYTES_DEPTH),
+      .WIDTH(BYTES_WIDTH)
+  ) u_bytes_ram (
+      .clk    (clk),
+      .wr_en  (bytes_push),
+      .wr_addr(bytes_wr_q),
+      .wr_data(bytes_in),
+      .rd_en  (bytes_read),
+      .rd_addr(bytes_rd_q),
+      .rd_data(bytes_head_raw)
+  );
+
+  assign bytes_head = hbl_alloc_sdu_t'(bytes_head_raw);
+
+  // outcomes waiting for their allocations' totals, 1 when lost
+
+  logic [     OUTCOME_DEPTH-1:0] resolved_lost_q;
+  logic [      OUTCOME_BITS-1:0] resolved_wr_q;
+  logic [      OUTCOME_BITS-1:0] resolved_rd_q;
+  logic [OUTCOME_COUNT_BITS-1:0] resolved_count_q;
+  logic                          resolved_pop;
+
+  // one total every second cycle, at least as often as allocations close
+  assign bytes_read   = !bytes_read_q && bytes_count_q != '0 && resolved_count_q != '0;
+  assign resolved_pop = bytes_read_q && bytes_head.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bytes_wr_q       <= '0;
+      bytes_rd_q       <= '0;
+      bytes_count_q    <= '0;
+      bytes_read_q     <= 1'b0;
+      resolved_lost_q  <= '0;
+      resolved_wr_q    <= '0;
+      resolved_rd_q    <= '0;
+      resolved_count_q <= '0;
+    end else begin
+      bytes_wr_q <= bytes_wr_q + BYTES_BITS'(bytes_push);
+      bytes_rd_q <= bytes_rd_q + BYTES_BITS'(bytes_read);
+      bytes_count_q <= bytes_count_q + BYTES_COUNT_BITS'(bytes_push) - BYTES_COUNT_BITS'(bytes_read);
+      bytes_read_q <= bytes_read;
+      if (outcome_pop) begin
+        resolved_lost_q[resolved_wr_q] <= outcome_lost;
+      end
+      resolved_wr_q <= resolved_wr_q + OUTCOME_BITS'(outcome_pop);
+      resolved_rd_q <= resolved_rd_q + OUTCOME_BITS'(resolved_pop);
+      resolved_count_q <= resolved_count_q + OUTCOME_COUNT_BITS'(outcome_pop) -
+          OUTCOME_COUNT_BITS'(resolved_pop);
+    end
+  end
 
   // PLOAMu
 
@@ -576,6 +659,18 @@ module hbl_xgtc_us_framer #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_bytes_valid <= 1'b0;
+      lost_bytes_tcont <= '0;
+      lost_bytes       <= '0;
+    end else begin
+      lost_bytes_valid <= bytes_read_q && resolved_lost_q[resolved_rd_q];
+      lost_bytes_tcont <= bytes_head.tcont;
+      lost_bytes       <= bytes_head.bytes;
+    end
+  end
+
 `ifndef SYNTHESIS
   // descriptor length of each issued list, 1 + 12 (PLOAMu) + sum of GrantSize + 1,
   // and the words of the packet being sent
@@ -662,6 +757,19 @@ module hbl_xgtc_us_framer #(
   ap_outcome_has_list :
   assert property (@(posedge clk) disable iff (!rst_n) outcome_pop |-> outcome_count_q != '0)
   else $error("an outcome before its burst's list was taken");
+
+  ap_bytes_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bytes_push |-> bytes_count_q != BYTES_COUNT_BITS'(BYTES_DEPTH))
+  else $error("allocation byte FIFO overrun");
+
+  ap_resolved_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_pop |-> resolved_count_q != OUTCOME_COUNT_BITS'(OUTCOME_DEPTH) || resolved_pop)
+  else $error("more outcomes waiting for their byte totals than the FIFO holds");
+
+  ap_resolved_has_total :
+  assert property (@(posedge clk) disable iff (!rst_n) resolved_pop |-> resolved_count_q != '0)
+  else $error("a byte total read with no outcome waiting");
 
   ap_ploam_order :
   assert property (@(posedge clk) disable iff (!rst_n) ploam_pop |-> build_q == B_PLOAM)

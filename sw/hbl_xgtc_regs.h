@@ -76,6 +76,11 @@
 
 #define HBL_XGTC_TCONT_LOST_OFFSET(a)       (0x380u + 4u * (a))
 
+/* SDU bytes of those bursts' allocations of T-CONT a, the sum of the PLIs
+   of their non-idle XGEM frames, values as of the last snapshot */
+
+#define HBL_XGTC_TCONT_LOST_BYTES_OFFSET(a) (0x480u + 4u * (a))
+
 /* reset values */
 
 #define HBL_XGTC_ID_VALUE                   0x48580010u

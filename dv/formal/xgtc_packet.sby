@@ -23,7 +23,7 @@ smtbmc bitwuzla
 
 [script]
 # build index 4 of hbl_pkg::build_cfg(), the parameter-range minimum
-read_slang -D SYNTHESIS -D FORMAL -G BUILD=4 --top fv_xgtc_packet hbl_pkg.sv hbl_xgtc_pkg.sv hbl_xgtc_us_framer_pkg.sv hbl_xgtc_ploam_tx.sv hbl_xgem_tx.sv hbl_xgtc_us_framer.sv fv_xgtc_packet.sv
+read_slang -D SYNTHESIS -D FORMAL -G BUILD=4 --top fv_xgtc_packet hbl_pkg.sv hbl_xgtc_pkg.sv hbl_xgtc_us_framer_pkg.sv hbl_ram_1r1w.sv hbl_xgtc_ploam_tx.sv hbl_xgem_tx.sv hbl_xgtc_us_framer.sv fv_xgtc_packet.sv
 prep -flatten -top fv_xgtc_packet
 opt_clean
 # The bmc task checks the properties alone to a depth of 15 cycles. The
@@ -59,6 +59,7 @@ length: chformal -assert -assert2assume c:* @properties %d
 rtl/hbl_pkg.sv
 rtl/hbl_xgtc_pkg.sv
 rtl/hbl_xgtc_us_framer_pkg.sv
+rtl/hbl_ram_1r1w.sv
 rtl/hbl_xgtc_ploam_tx.sv
 rtl/hbl_xgem_tx.sv
 rtl/hbl_xgtc_us_framer.sv

@@ -13,8 +13,12 @@ module tb_xgtc_regs #(
   localparam int MESSAGE_WORDS = 12;
   localparam int MESSAGE_BITS = 384;
   localparam int COUNTERS = 30;
-  // the T-CONT counters follow the counter table in the event fields
-  localparam int COUNTED = COUNTERS + ALLOCS;
+  // the T-CONT counters follow the counter table in the event fields, and
+  // the lost-byte counters follow them
+  localparam int COUNTED = COUNTERS + 2 * ALLOCS;
+  localparam int BYTE_COUNTERS = COUNTERS + ALLOCS;
+  localparam int TCONT_CODES = 32;
+  localparam int LOST_BYTES_BITS = 18;
   localparam int IRQ_BITS = 17;
 
   localparam int PCLK_HALF = 5000;
@@ -48,6 +52,7 @@ module tb_xgtc_regs #(
   localparam addr_t COUNTER_BASE = 12'h300;
   localparam addr_t TCONT_LOST_BASE = 12'h380;
   localparam addr_t ALLOC_BASE = 12'h400;
+  localparam addr_t LOST_BYTES_BASE = 12'h480;
   localparam addr_t PORT_BASE = 12'h800;
 
   localparam data_t ID_EXPECTED = 32'h4858_0010;
@@ -138,6 +143,9 @@ module tb_xgtc_regs #(
   hbl_xgtc_pkg::hbl_xgem_rx_event_t                              xgem_rx_events;
   hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                    us_events;
   logic                                       [      ALLOCS-1:0] lost_tconts;
+  logic                                                          lost_bytes_valid;
+  logic                                       [             4:0] lost_bytes_tcont;
+  logic                                       [LOST_BYTES_BITS-1:0] lost_bytes;
   logic                                       [             3:0] fec_on;
   logic                                       [            15:0] random_range;
   logic                                       [            31:0] random_seed;
@@ -182,6 +190,9 @@ module tb_xgtc_regs #(
       .xgem_rx_events  (xgem_rx_events),
       .us_events       (us_events),
       .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes),
       .fec_on          (fec_on),
       .random_range    (random_range),
       .random_seed     (random_seed),
@@ -246,7 +257,9 @@ module tb_xgtc_regs #(
   endfunction
 
   function automatic addr_t counter_addr(int k);
-    return (k < COUNTERS) ? COUNTER_BASE + addr_t'(4 * k) : TCONT_LOST_BASE + addr_t'(4 * (k - COUNTERS));
+    if (k < COUNTERS) return COUNTER_BASE + addr_t'(4 * k);
+    if (k < BYTE_COUNTERS) return TCONT_LOST_BASE + addr_t'(4 * (k - COUNTERS));
+    return LOST_BYTES_BASE + addr_t'(4 * (k - BYTE_COUNTERS));
   endfunction
 
   function automatic int index_of(addr_t addr, addr_t base);
@@ -402,7 +415,7 @@ module tb_xgtc_regs #(
 
   // events and their expected counts
 
-  localparam int EVENT_FIELDS = COUNTED;
+  localparam int EVENT_FIELDS = BYTE_COUNTERS;
 
   bit                             events_on;
   int unsigned                    event_percent;
@@ -446,12 +459,31 @@ module tb_xgtc_regs #(
     lost_tconts <= fields[EVENT_FIELDS-1:COUNTERS];
   endtask
 
+  // lost bytes of one allocation a cycle, for any T-CONT code, with random
+  // values while not valid
+  task automatic drive_lost_bytes();
+    int tcont;
+    logic [LOST_BYTES_BITS-1:0] amount;
+    logic valid;
+    tcont  = $urandom_range(0, TCONT_CODES - 1);
+    amount = LOST_BYTES_BITS'($urandom());
+    valid  = events_on && $urandom_range(0, 99) < event_percent;
+    if (valid && tcont < ALLOCS) expected_counts[BYTE_COUNTERS+tcont] += longint'(amount);
+    lost_bytes_valid <= valid;
+    lost_bytes_tcont <= 5'(tcont);
+    lost_bytes       <= amount;
+  endtask
+
   always @(posedge clk_line or negedge rst_line_n) begin
     if (!rst_line_n) begin
       drive_event_fields('0);
+      lost_bytes_valid <= 1'b0;
+      lost_bytes_tcont <= '0;
+      lost_bytes       <= '0;
       foreach (expected_counts[i]) expected_counts[i] = 0;
     end else begin
       logic [EVENT_FIELDS-1:0] fields;
+      drive_lost_bytes();
       fields = forced_events;
       if (events_on) begin
         for (int k = 0; k < EVENT_FIELDS; k++) begin
@@ -640,6 +672,8 @@ module tb_xgtc_regs #(
         12'hFFC
     };
     if (ALLOCS < 32) holes.push_back(TCONT_LOST_BASE + addr_t'(4 * ALLOCS));
+    if (ALLOCS < 32) holes.push_back(LOST_BYTES_BASE + addr_t'(4 * ALLOCS));
+    holes.push_back(LOST_BYTES_BASE + 12'h080);
     holes.push_back(ALLOC_BASE + addr_t'(4 * ALLOCS));
     holes.push_back(PORT_BASE + addr_t'(4 * PORTS));
     foreach (holes[i]) begin

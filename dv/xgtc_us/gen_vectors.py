@@ -23,6 +23,8 @@ flat list of 32-bit words:
            issued only: packet words N, then the N words
          expected events: lists dropped, PLOAMs sent from the FIFO,
          default PLOAMs sent, budget cuts
+         lost bytes of T-CONTs 0 to 31: the PLIs of the SDU fragments in
+         the allocations of bursts that end UNDERRUN or ABANDONED
 
 The expected packets come from the field rules of the specification, with
 the HEC from galois' BCH(63,51) and the DBRu CRC-8 from a galois
@@ -48,6 +50,7 @@ ISSUED, SENT, UNDERRUN, ABANDONED = 0, 1, 2, 3
 REJECTIONS = [4, 5, 6, 7, 8]  # late, overlap, bad frame, bad profile, flushed
 IDLE_PORT = 0xFFFF
 IDLE_PLI_MAX = 16383
+TCONTS = 32
 BROADCAST = 0x3FF
 MAX_WORDS = 1 << 22
 
@@ -177,21 +180,25 @@ def tiny_fragments(rng, budget):
 
 
 def encapsulate(allocation, occupancy, fragments):
-    """Words of one allocation and the number of budget cuts."""
+    """Words of one allocation, the number of budget cuts and the sum of
+    the PLIs written in its SDU fragments' headers."""
     tcont, dbru, ploamu, grant_size, last = allocation
     dbru_sent = dbru and grant_size > 0
     budget = (grant_size - int(dbru_sent)) * 4
     words = [(occupancy << 8) | crc8(occupancy)] if dbru_sent else []
     left = budget
     cuts = 0
+    sdu_bytes = 0
     for port, length, end, sent in fragments:
         # a fragment ended early by its source is completed with zeros
         data = sent + bytes(length - len(sent))
         if 8 + padded(length) <= left:
             words += xgem_header(length, port, int(end)) + byte_words(data)
+            sdu_bytes += length
             left -= 8 + padded(length)
         elif left >= 8:
             words += xgem_header(left - 8, port, 0) + byte_words(data[:left - 8])
+            sdu_bytes += left - 8
             left = 0
             cuts += 1
             break
@@ -204,7 +211,7 @@ def encapsulate(allocation, occupancy, fragments):
         left -= 8 + padded(pli)
     words += [0] * (left // 4)
     assert len(words) == grant_size
-    return budget, words, cuts
+    return budget, words, cuts, sdu_bytes
 
 
 def grant_size_of(rng):
@@ -245,6 +252,7 @@ def generate(rng, depth):
         grants = 1 if rate_group else rng.randint(1, 6)
         out.append(grants)
         events = [0, 0, 0, 0]
+        lost_bytes = [0] * TCONTS
         for _ in range(grants):
             issued = rate_group or rng.random() < 0.7
             verdict = ISSUED if issued else rng.choice(REJECTIONS)
@@ -254,11 +262,11 @@ def generate(rng, depth):
             count = rng.choice([1, 1, 2, 3, 4, rng.randint(5, MAX_LIST)])
             allocations = []
             for index in range(count):
-                allocations.append((rng.randrange(32), int(rng.random() < 0.5), int(rng.random() < 0.4),
+                allocations.append((rng.randrange(TCONTS), int(rng.random() < 0.5), int(rng.random() < 0.4),
                                     grant_size_of(rng), int(index == count - 1)))
             if rate_group:
                 count = 1
-                allocations = [(rng.randrange(32), 0, 0, RATE_WORDS, 1)]
+                allocations = [(rng.randrange(TCONTS), 0, 0, RATE_WORDS, 1)]
             out.append(count)
             for allocation in allocations:
                 out += list(allocation)
@@ -283,8 +291,10 @@ def generate(rng, depth):
                 fragments = random_fragments(rng, budget)
                 if rate_group:
                     fragments = tiny_fragments(rng, budget)
-                budget, words, cuts = encapsulate(allocation, occupancy, fragments)
+                budget, words, cuts, sdu_bytes = encapsulate(allocation, occupancy, fragments)
                 events[3] += cuts
+                if outcome in (UNDERRUN, ABANDONED):
+                    lost_bytes[allocation[0]] += sdu_bytes
                 packet += words
                 out += [allocation[0], budget, occupancy, len(fragments)]
                 for port, length, end, data in fragments:
@@ -296,6 +306,7 @@ def generate(rng, depth):
             out.append(len(packet))
             out += packet
         out += events
+        out += lost_bytes
         if line_reset:
             fifo = []
     assert len(out) < MAX_WORDS

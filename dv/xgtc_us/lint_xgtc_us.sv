@@ -35,7 +35,10 @@ module lint_xgtc_us #(
     input logic [MESSAGE_BITS-1:0] ploam_default,
     output logic [3:0] ploam_count,
     output hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t events,
-    output logic [CFG.alloc_ids-1:0] lost_tconts
+    output logic [CFG.alloc_ids-1:0] lost_tconts,
+    output logic lost_bytes_valid,
+    output logic [hbl_xgtc_pkg::TCONT_BITS-1:0] lost_bytes_tcont,
+    output logic [hbl_xgtc_pkg::BUDGET_BITS-1:0] lost_bytes
 );
 
   hbl_xgtc_us_framer #(
@@ -71,7 +74,10 @@ module lint_xgtc_us #(
       .ploam_default   (ploam_default),
       .ploam_count     (ploam_count),
       .events          (events),
-      .lost_tconts     (lost_tconts)
+      .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes)
   );
 
 endmodule

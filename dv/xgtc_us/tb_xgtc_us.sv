@@ -19,6 +19,7 @@ module tb_xgtc_us #(
   localparam int GROUP_CYCLES = 400_000;
   localparam int SETTLE_CYCLES = 24;
   localparam int MAX_LATENCY = 40;
+  localparam int TCONTS = 1 << TCONT_BITS;
   localparam logic [31:0] GROUP_MAGIC = 32'h5A00_0000;
 
   // clock, reset, dut
@@ -57,6 +58,9 @@ module tb_xgtc_us #(
   logic [3:0] ploam_count;
   hbl_xgtc_us_event_t events;
   logic [CFG.alloc_ids-1:0] lost_tconts;
+  logic lost_bytes_valid;
+  logic [TCONT_BITS-1:0] lost_bytes_tcont;
+  logic [BUDGET_BITS-1:0] lost_bytes;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -94,7 +98,10 @@ module tb_xgtc_us #(
       .ploam_default   (ploam_default),
       .ploam_count     (ploam_count),
       .events          (events),
-      .lost_tconts     (lost_tconts)
+      .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes)
   );
 
   // vectors
@@ -160,6 +167,8 @@ module tb_xgtc_us #(
   int seen_built;
   int seen_lost[CFG.alloc_ids];
   int wanted_lost[CFG.alloc_ids];
+  longint seen_bytes[TCONTS];
+  longint wanted_bytes[TCONTS];
   int wanted_sent;
   int wanted_underrun;
   int wanted_abandoned;
@@ -182,6 +191,8 @@ module tb_xgtc_us #(
   int total_ploam;
   int total_default;
   int total_lost;
+  longint total_bytes;
+  longint total_lost_after;
   int min_request_latency;
   int min_packet_latency;
   longint issued_time[$];
@@ -190,6 +201,15 @@ module tb_xgtc_us #(
   logic answer_first[$];
   logic packet_ploamu[$];
   logic packet_open;
+
+  function automatic bit bytes_settled();
+    foreach (seen_bytes[t]) begin
+      if (seen_bytes[t] != wanted_bytes[t]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // the line domain in reset: every queue of the bench is emptied
   task automatic line_reset_now();
@@ -257,6 +277,9 @@ module tb_xgtc_us #(
       ploam_wr_push = 1'b0;
     end
 
+    // indexed by the group's grant number, so emptied for every group
+    outcome_status = {};
+    outcome_mismatch = {};
     grants = int'(take_word());
     for (int g = 0; g < grants; g++) begin
       logic [3:0] verdict;
@@ -363,6 +386,9 @@ module tb_xgtc_us #(
     end
     for (int e = 0; e < 4; e++) begin
       expected_events[e] = int'(take_word());
+    end
+    for (int t = 0; t < TCONTS; t++) begin
+      wanted_bytes[t] = longint'(take_word());
     end
   endtask
 
@@ -582,6 +608,9 @@ module tb_xgtc_us #(
       seen_mismatch += int'(events.length_mismatch);
       seen_built += int'(events.packet_built);
       for (int t = 0; t < CFG.alloc_ids; t++) seen_lost[t] += int'(lost_tconts[t]);
+      if (lost_bytes_valid) begin
+        seen_bytes[lost_bytes_tcont] += longint'(lost_bytes);
+      end
     end
   end
 
@@ -612,6 +641,7 @@ module tb_xgtc_us #(
     total_ploam = 0;
     total_default = 0;
     total_lost = 0;
+    total_bytes = 0;
     min_request_latency = 1 << 30;
     min_packet_latency = 1 << 30;
     rate_words = 0.0;
@@ -665,6 +695,7 @@ module tb_xgtc_us #(
       seen_built = 0;
       foreach (seen_lost[t]) seen_lost[t] = 0;
       foreach (wanted_lost[t]) wanted_lost[t] = 0;
+      foreach (seen_bytes[t]) seen_bytes[t] = 0;
       read_group(group);
       if (rate_group) begin
         ready_mode  = 0;
@@ -690,6 +721,10 @@ module tb_xgtc_us #(
         end
       end
       repeat (SETTLE_CYCLES) @(negedge clk);
+      // lost bytes are added one allocation every second cycle after the outcomes
+      for (int wait_cycles = 0; wait_cycles < 2 * QUEUE_DEPTH && !line_reset && !bytes_settled(); wait_cycles++) begin
+        @(negedge clk);
+      end
       if (line_reset) begin
         if (!reset_done) begin
           line_reset_now();
@@ -753,6 +788,22 @@ module tb_xgtc_us #(
                ));
         end
       end
+      foreach (seen_bytes[t]) begin
+        total_bytes += seen_bytes[t];
+        if (seen_bytes[t] != wanted_bytes[t]) begin
+          fail($sformatf(
+               "group %0d T-CONT %0d lost %0d bytes, expected %0d", group, t, seen_bytes[t], wanted_bytes[t]
+               ));
+        end
+      end
+    end
+    // no lost bytes after the last group's totals
+    total_lost_after = 0;
+    foreach (seen_bytes[t]) total_lost_after -= seen_bytes[t];
+    repeat (2 * QUEUE_DEPTH) @(negedge clk);
+    foreach (seen_bytes[t]) total_lost_after += seen_bytes[t];
+    if (total_lost_after != 0) begin
+      fail($sformatf("%0d lost bytes counted after the last group", total_lost_after));
     end
     if (p != word_count) begin
       fail($sformatf("vectors end at word %0d of %0d", p, word_count));
@@ -768,8 +819,9 @@ module tb_xgtc_us #(
     if (rate_words <= real'(WIDTH / 32)) begin
       fail("back-to-back small SDUs do not reach the line rate");
     end
-    $display("%0d T-CONT counts of lost bursts", total_lost);
-    if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0 || total_lost == 0) begin
+    $display("%0d T-CONT counts of lost bursts, %0d lost bytes", total_lost, total_bytes);
+    if (total_packets == 0 || total_dropped == 0 || total_cut == 0 || resets == 0 || total_lost == 0 ||
+        total_bytes == 0) begin
       fail("the vectors left a case unexercised");
     end
     if (errors == 0) begin
