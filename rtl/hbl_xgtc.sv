@@ -232,8 +232,6 @@ module hbl_xgtc #(
   localparam int unsigned QUEUE_DEPTH = Cfg.max_allocs * (Cfg.max_eqd_frames + 2);
   localparam int unsigned QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
 
-  grant_req_t                             bwmap_grant;
-  logic                                   bwmap_start_ref;
   hbl_xgtc_alloc_t                        alloc_head;
   logic                                   alloc_head_valid;
   logic                                   alloc_pop;
@@ -257,19 +255,13 @@ module hbl_xgtc #(
       .random_seed_load(random_seed_load),
       .grant_valid     (grant_req_valid),
       .grant_ready     (grant_req_ready),
-      .grant           (bwmap_grant),
-      .grant_start_ref (bwmap_start_ref),
+      .grant           (grant_req),
       .alloc_head      (alloc_head),
       .alloc_head_valid(alloc_head_valid),
       .alloc_pop       (alloc_pop),
       .alloc_count     (alloc_count),
       .events          (bwmap_events)
   );
-
-  always_comb begin
-    grant_req           = bwmap_grant;
-    grant_req.start_ref = bwmap_start_ref;
-  end
 
   // upstream framer
 

@@ -20,7 +20,6 @@ module hbl_xgtc_bwmap #(
     output logic                                                               grant_valid,
     input  logic                                                               grant_ready,
     output grant_req_t                                                         grant,
-    output logic                                                               grant_start_ref,
     output hbl_xgtc_pkg::hbl_xgtc_alloc_t                                      alloc_head,
     output logic                                                               alloc_head_valid,
     input  logic                                                               alloc_pop,
@@ -370,8 +369,7 @@ module hbl_xgtc_bwmap #(
       .random_seed_load(random_seed_load),
       .grant_valid     (grant_valid),
       .grant_ready     (grant_ready),
-      .grant           (grant),
-      .grant_start_ref (grant_start_ref)
+      .grant           (grant)
   );
 
   // events

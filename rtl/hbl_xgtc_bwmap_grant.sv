@@ -23,8 +23,7 @@ module hbl_xgtc_bwmap_grant #(
     input  logic                                              random_seed_load,
     output logic                                              grant_valid,
     input  logic                                              grant_ready,
-    output grant_req_t                                        grant,
-    output logic                                              grant_start_ref
+    output grant_req_t                                        grant
 );
 
   import hbl_pkg::*;
@@ -237,9 +236,8 @@ module hbl_xgtc_bwmap_grant #(
     grant.profile = PROFILE_BITS'(head.profile);
     grant.fec_on = head.fec_on;
     grant.seed = {head.sfc, head.seed_time};
+    grant.start_ref = 1'b1;
   end
-
-  assign grant_start_ref = 1'b1;
 
 `ifndef SYNTHESIS
   ap_reserve_bound :

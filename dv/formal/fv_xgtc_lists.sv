@@ -67,7 +67,6 @@ module fv_xgtc_lists #(
   logic                                                              s_sdu_tready;
   // the stream contents, counts and events are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                              grant_start_ref;
   logic                                       [QUEUE_COUNT_BITS-1:0] alloc_count;
   hbl_bwmap_event_t                                                  bwmap_events;
   logic                                       [            US_W-1:0] m_tdata;
@@ -94,7 +93,6 @@ module fv_xgtc_lists #(
       .grant_valid     (grant_valid),
       .grant_ready     (grant_ready),
       .grant           (grant),
-      .grant_start_ref (grant_start_ref),
       .alloc_head      (alloc_head),
       .alloc_head_valid(alloc_head_valid),
       .alloc_pop       (alloc_pop),

@@ -28,6 +28,8 @@ HEADER_WORDS = 1
 TRAILER_WORDS = 1
 PLOAMU_WORDS = 12
 TAG_MASK = 0xFF
+# every descriptor places the first word of the XGTC burst
+START_REF = 1
 
 # build table of the specification: (alloc_ids, max_grants, max_allocs,
 # max_eqd_frames, upstream frame words)
@@ -264,7 +266,7 @@ class Writer:
             f.writelines(f"{value:032x}\n" for value in self.ops)
         with open(os.path.join(out_dir, "grants.hex"), "w") as f:
             for g in self.model.grants:
-                value = ((g["tag"] << 102) | (g["sfc_low"] << 94) | (g["start"] << 78)
+                value = ((START_REF << 110) | (g["tag"] << 102) | (g["sfc_low"] << 94) | (g["start"] << 78)
                          | (g["length"] << 62) | (g["profile"] << 59) | (g["fec"] << 58)
                          | g["seed"])
                 f.write(f"{value:032x}\n")

@@ -44,7 +44,6 @@ module tb_xgtc_bwmap #(
   logic grant_valid;
   logic grant_ready;
   hbl_grant_req_t grant;
-  logic grant_start_ref;
   hbl_xgtc_alloc_t alloc_head;
   logic alloc_head_valid;
   logic alloc_pop;
@@ -69,7 +68,6 @@ module tb_xgtc_bwmap #(
       .grant_valid     (grant_valid),
       .grant_ready     (grant_ready),
       .grant           (grant),
-      .grant_start_ref (grant_start_ref),
       .alloc_head      (alloc_head),
       .alloc_head_valid(alloc_head_valid),
       .alloc_pop       (alloc_pop),
@@ -135,7 +133,7 @@ module tb_xgtc_bwmap #(
       end
       grants_taken++;
     end
-    if (rst_n && grant_valid && grant_start_ref !== 1'b1) begin
+    if (rst_n && grant_valid && grant.start_ref !== 1'b1) begin
       $fatal(1, "descriptor without the start reference");
     end
     if (rst_n && alloc_pop && alloc_head_valid) begin

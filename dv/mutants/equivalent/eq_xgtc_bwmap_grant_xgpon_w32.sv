@@ -15,8 +15,7 @@ module eq_xgtc_bwmap_grant_xgpon_w32 (
     input  logic          random_seed_load,
     output logic          grant_valid,
     input  logic          grant_ready,
-    output logic [ 109:0] grant,
-    output logic          grant_start_ref
+    output logic [ 110:0] grant
 );
   hbl_xgtc_bwmap_grant #(
       .Cfg(hbl_pkg::HBL_CFG_XGPON_W32)
@@ -37,7 +36,6 @@ module eq_xgtc_bwmap_grant_xgpon_w32 (
       .random_seed_load(random_seed_load),
       .grant_valid     (grant_valid),
       .grant_ready     (grant_ready),
-      .grant           (grant),
-      .grant_start_ref (grant_start_ref)
+      .grant           (grant)
   );
 endmodule
