@@ -1091,7 +1091,7 @@ Register map
 ~~~~~~~~~~~~
 
 ``ID`` holds a fixed block identifier and the release number of the block
-(1.0.1), and ``BUILD`` holds the configuration the block was built with.
+(1.1.0), and ``BUILD`` holds the configuration the block was built with.
 Software reads both before it programs anything else, because the release
 number changes whenever the register map or the behaviour at the ports does.
 
@@ -1107,7 +1107,7 @@ number changes whenever the register map or the behaviour at the ports does.
      - ``ID``
      - RO
      - APB
-     - 0x48420101
+     - 0x48420110
    * - 0x004
      - ``BUILD``
      - RO
@@ -1346,11 +1346,11 @@ Unused bits read 0 and are ignored on write.
    * - ``ID``
      - 3:0
      - ``patch``
-     - release patch number, 1
+     - release patch number, 0
    * - ``ID``
      - 7:4
      - ``minor``
-     - release minor number, 0
+     - release minor number, 1
    * - ``ID``
      - 15:8
      - ``major``
@@ -3019,8 +3019,8 @@ below are within the framing sublayer's window, which ``hbl_onu`` places at
 0x1000.
 
 ``ID`` reads the block identifier 0x4858 and the release number of the
-framing sublayer, 0.1.0 until its first release. ``BUILD`` reads the
-framing sublayer's fields of the configuration.
+framing sublayer, 1.1.0, the release of ``hbl_onu`` that first carries it.
+``BUILD`` reads the framing sublayer's fields of the configuration.
 
 .. list-table::
    :header-rows: 1
@@ -3034,7 +3034,7 @@ framing sublayer's fields of the configuration.
      - ``ID``
      - RO
      - APB
-     - 0x48580010
+     - 0x48580110
    * - 0x004
      - ``BUILD``
      - RO
@@ -3167,7 +3167,7 @@ register is ignored without error, and a write-only register reads 0.
    * - ``ID``
      - 15:8
      - ``major``
-     - release major number, 0
+     - release major number, 1
    * - ``ID``
      - 31:16
      - ``block``

@@ -83,7 +83,7 @@
 
 /* reset values */
 
-#define HBL_XGTC_ID_VALUE                   0x48580010u
+#define HBL_XGTC_ID_VALUE                   0x48580110u
 #define HBL_XGTC_RANDOM_SEED_RESET          0x00000001u
 
 /* ID */
@@ -97,7 +97,7 @@
 #define HBL_XGTC_ID_BLOCK_SHIFT             16u
 #define HBL_XGTC_ID_BLOCK_MASK              0xFFFF0000u
 #define HBL_XGTC_ID_BLOCK_XGTC              0x4858u
-#define HBL_XGTC_ID_MAJOR_RELEASE           0u
+#define HBL_XGTC_ID_MAJOR_RELEASE           1u
 #define HBL_XGTC_ID_MINOR_RELEASE           1u
 #define HBL_XGTC_ID_PATCH_RELEASE           0u
 
