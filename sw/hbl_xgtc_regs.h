@@ -76,9 +76,14 @@
 
 #define HBL_XGTC_TCONT_LOST_OFFSET(a)       (0x380u + 4u * (a))
 
+/* SDU bytes of those bursts' allocations of T-CONT a, the sum of the PLIs
+   of their non-idle XGEM frames, values as of the last snapshot */
+
+#define HBL_XGTC_TCONT_LOST_BYTES_OFFSET(a) (0x480u + 4u * (a))
+
 /* reset values */
 
-#define HBL_XGTC_ID_VALUE                   0x48580010u
+#define HBL_XGTC_ID_VALUE                   0x48580110u
 #define HBL_XGTC_RANDOM_SEED_RESET          0x00000001u
 
 /* ID */
@@ -92,7 +97,7 @@
 #define HBL_XGTC_ID_BLOCK_SHIFT             16u
 #define HBL_XGTC_ID_BLOCK_MASK              0xFFFF0000u
 #define HBL_XGTC_ID_BLOCK_XGTC              0x4858u
-#define HBL_XGTC_ID_MAJOR_RELEASE           0u
+#define HBL_XGTC_ID_MAJOR_RELEASE           1u
 #define HBL_XGTC_ID_MINOR_RELEASE           1u
 #define HBL_XGTC_ID_PATCH_RELEASE           0u
 
