@@ -83,6 +83,11 @@ harnesses_of = $(call order_harnesses,$(sort $(foreach pair,$(HARNESS_OF),\
   $(if $(filter $(call harness_id,$(pair)),$(1)),$(call harness_stamp,$(pair))))))
 $(foreach pair,$(HARNESS_OF),$(if $(filter $(call harness_id,$(pair)),$(ALL_TEST_IDS) $(TEST_IDS)),\
   $(eval $(OUT)/test/$(call harness_id,$(pair)).result: | $(call harness_stamp,$(pair)))))
+# delivered_reedsolo reads the codeword dump of the ds_uncorrectable run in
+# the same goal, so it waits for that run instead of making its own
+ifneq ($(filter ds_uncorrectable.verilator,$(TEST_IDS) $(ALL_TEST_IDS)),)
+$(OUT)/test/delivered_reedsolo.script.result: | $(OUT)/test/ds_uncorrectable.verilator.result
+endif
 HARNESSES := $(call harnesses_of,$(TEST_IDS))
 ALL_HARNESSES := $(call harnesses_of,$(ALL_TEST_IDS))
 
