@@ -371,6 +371,64 @@ first, the eight longest simulator runs at W = 32 whose kind also runs at
 W = 64 are left to `make test-all` (named under Build and test), and the
 Python checks build the HEC code on a field computed in Python.
 
+Two later cuts keep every check. The harness's own sources (the tests,
+their environments and the cover points) are compiled at -O1
+(`HARNESS_OPT` in `dv/top/top.mk`), and the generated model and the model
+sources stay at -O2. The simulator's harness builds compile all their
+sources at -O1. In the two Verilator runs profiled (`ds_throughput` and
+`us_random` at XGS-PON W = 64), the generated model took 81 % and 87 %
+of the processor time, the assertion-control query of the Verilator runtime
+6 % and 8 %, the model sources 6 % and 1 %, and the harness's own sources
+4 % and 1 %. `delivered_reedsolo` now reads the codeword dump that the
+`ds_uncorrectable` run of the test list writes, and makes its own run only
+where that run is missing, failed or older than the harness.
+
+The figures below are processor times from the logs, taken on the
+development machine beside other work (a load of 8 to 20 on eight cores),
+so they are higher than those of an idle CI run. Each pair of builds ran at
+the same time, one job each, except the Verilator builds of
+`onu_xgspon_w64`, which ran one after the other.
+
+| Change | Measured on | Before (CPU-s) | After (CPU-s) |
+|---|---|---|---|
+| own sources at -O1 | Verilator harness build of `xgspon_w64` | 287 | 257 |
+| own sources at -O1 | own sources of the Verilator harness of `onu_xgspon_w64` | 68 | 47 |
+| harness at -O1 | simulator harness build of `xgspon_w64` | 164 | 115 |
+| harness at -O1 | simulator harness build of `onu_xgspon_w64` | 93 | 66 |
+| the test's own dump | `delivered_reedsolo` | 38 | 33 |
+
+The cuts apply to the Verilator harness builds of the four shipped builds
+of the PHY and of `hbl_onu` and to four simulator harness builds, since
+the parameter-range builds were compiled at -O1 before. At these figures
+they save about 360 CPU-seconds, far short of the 2,500 that would keep a
+two-job run near 100 minutes with the tests being added.
+Tests ran as fast on the new builds. Run in pairs at the same time, four
+PHY tests took 41.8 s against 43.9 s at -O2 and five `hbl_onu` tests
+165.6 s against 169.9 s. Three simulator runs, one build after the other,
+took 115 s against 123 s.
+
+These were tried and not taken:
+
+- The own sources at -O0 halve their compile time, but `ds_throughput` ran
+  45 % longer and `us_random` 24 % longer.
+- The simulator's harness at -O0 builds in 86 CPU-seconds instead of 158,
+  but three of its runs took 16 % longer.
+- The Verilator runtime at -O3 cut the assertion-control query from 7.0 %
+  to 5.8 % of a run, less than the spread of the run times.
+
+No simulator run was moved out of CI. No two simulator runs in CI share a
+build and a test. The 13 simulator runs of the parameter-range builds stay,
+because each elaborates the assertions with a grant count, delay-frame
+count, profile count or PSync distance that no other simulator run uses,
+so none repeats another CI run.
+
+With the 1,500 to 2,500 CPU-seconds of the tests being added, CI comes to
+about 13,100 to 14,100 CPU-seconds. At release 1.0.1's rate of 118
+CPU-seconds a minute this is 111 to 120 minutes for a two-job run, an
+estimate that has not been measured and is not well inside the limit. The
+largest items left are the runs of the generated model and its compile at
+-O2, about 100 CPU-seconds in each Verilator harness build.
+
 ## Known issues
 
 - CI misses its target of 60 minutes on two cores. Release 1.0.1's
