@@ -397,10 +397,15 @@ the same time, one job each, except the Verilator builds of
 | harness at -O1 | simulator harness build of `onu_xgspon_w64` | 93 | 66 |
 | the test's own dump | `delivered_reedsolo` | 38 | 33 |
 
-The cuts apply to the Verilator harness builds of the four shipped builds
-of the PHY and of `hbl_onu` and to four simulator harness builds, since
-the parameter-range builds were compiled at -O1 before. At these figures
-they save about 360 CPU-seconds, far short of the 2,500 that would keep a
+The compiler cache gives the second Verilator harness build of a width
+the own sources, the model sources and the runtime of the first. With the
+cache filled by the `xgspon_w64` build, the `xgpon_w64` build took 159
+CPU-seconds instead of 287, and 32 of its 40 compiles came from the cache.
+The cut therefore counts once for each width of the PHY and of `hbl_onu`
+in Verilator, and for each of the four simulator harness builds of the
+shipped builds in CI. The parameter-range builds were compiled at -O1
+before. At these figures the
+cuts save about 270 CPU-seconds, far short of the 2,500 that would keep a
 two-job run near 100 minutes with the tests being added.
 Tests ran as fast on the new builds. Run in pairs at the same time, four
 PHY tests took 41.8 s against 43.9 s at -O2 and five `hbl_onu` tests
@@ -423,11 +428,11 @@ count, profile count or PSync distance that no other simulator run uses,
 so none repeats another CI run.
 
 With the 1,500 to 2,500 CPU-seconds of the tests being added, CI comes to
-about 13,100 to 14,100 CPU-seconds. At release 1.0.1's rate of 118
-CPU-seconds a minute this is 111 to 120 minutes for a two-job run, an
-estimate that has not been measured and is not well inside the limit. The
-largest items left are the runs of the generated model and its compile at
--O2, about 100 CPU-seconds in each Verilator harness build.
+about 13,200 to 14,200 CPU-seconds. At release 1.0.1's rate of 118
+CPU-seconds a minute this is 112 to 121 minutes for a two-job run, an
+estimate that has not been measured and may exceed the limit. The largest
+items left are the runs of the generated model and its compile at -O2,
+about 100 CPU-seconds in each Verilator harness build.
 
 ## Known issues
 
