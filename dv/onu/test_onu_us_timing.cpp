@@ -1,0 +1,248 @@
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <ctime>
+#include <string>
+#include <vector>
+
+#include "onu_us_env.h"
+
+namespace {
+
+using namespace onu;
+
+std::vector<uint32_t> distinct_values(Harness& h, unsigned count, uint32_t bound) {
+  std::vector<uint32_t> values;
+  while (values.size() < count) {
+    const uint32_t value = uint32_t(h.random_below(bound));
+    if (std::find(values.begin(), values.end(), value) == values.end()) values.push_back(value);
+  }
+  return values;
+}
+
+Allocation timing_structure(uint32_t alloc_id, uint32_t start_time, uint32_t grant_size, unsigned profile, bool dbru,
+                            bool ploamu) {
+  Allocation allocation;
+  allocation.alloc_id = alloc_id;
+  allocation.start_time = start_time;
+  allocation.grant_size = grant_size;
+  allocation.profile = profile;
+  allocation.dbru = dbru;
+  allocation.ploamu = ploamu;
+  return allocation;
+}
+
+PloamMessage timing_message(Harness& h, uint32_t onu_id) {
+  PloamMessage message{};
+  for (uint8_t& byte : message) byte = uint8_t(h.random());
+  message[0] = uint8_t(onu_id >> 8) & 0x03;
+  message[1] = uint8_t(onu_id);
+  return message;
+}
+
+// mostly one allocation, sometimes a short chain
+unsigned chain_length(Harness& h, unsigned longest) {
+  const unsigned roll = unsigned(h.random_below(100));
+  unsigned count = 1;
+  if (roll >= 50 && roll < 75) count = 2;
+  else if (roll >= 75 && roll < 90) count = 3;
+  else if (roll >= 90) count = 4 + unsigned(h.random_below(5));
+  return std::min(count, longest);
+}
+
+uint32_t grant_size(Harness& h) {
+  const unsigned roll = unsigned(h.random_below(100));
+  if (roll < 5) return uint32_t(h.random_below(3));
+  if (roll < 85) return 1 + uint32_t(h.random_below(16));
+  return 17 + uint32_t(h.random_below(48));
+}
+
+// Words from the end of one burst's payload to the StartTime of the next,
+// below which the PHY rejects the next as OVERLAP: the next burst's
+// preamble, delimiter and laser lead, the lag of this one, and the 8W bits
+// from one burst start to the next.
+uint32_t spacing_words(const OnuUsEnv& env, unsigned repeats, unsigned next_repeats, uint32_t burst_words) {
+  const UsConfig& config = env.config();
+  const uint32_t window = (64 * (next_repeats + 1) + config.lead + config.lag + kUsWordBits - 1) / kUsWordBits;
+  const int64_t starts = int64_t(8 * env.build().width) / kUsWordBits + 2 * (int64_t(next_repeats) - repeats) -
+                         int64_t(burst_words);
+  return uint32_t(std::max<int64_t>(window, starts));
+}
+
+}  // namespace
+
+// Burst timing under dense maps: every frame gives this ONU as many bursts
+// as the PHY takes a frame, mostly of one or a few short allocations, with
+// gaps near the smallest spacing so that some grants are rejected. Other
+// ONUs' structures lie between them, and EQ_DELAY changes now and then. The
+// run ends past +grants descriptors, and every issued burst must match the
+// model to the bit, tx_en edges included.
+HBL_TEST(onu_us_timing) {
+  const uint64_t target = h.plusarg("grants", 10000);
+  const std::clock_t cpu_start = std::clock();
+  OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  SduSourceOptions options;
+  options.width = unsigned(h.width());
+  options.seed = h.random();
+  options.latency_min = 1;
+  options.latency_max = kSourceLatencyMax;
+
+  const uint32_t build = bench.read(xgtc_reg(HBL_XGTC_BUILD_OFFSET));
+  const unsigned alloc_ids = HBL_FIELD_GET(build, HBL_XGTC_BUILD_ALLOC_IDS);
+  const unsigned tcont_count = std::min(4u, alloc_ids);
+  const std::vector<uint32_t> indices = distinct_values(h, tcont_count, alloc_ids);
+  const uint32_t max_sizes[] = {8, 64, 600, 40};
+  for (unsigned i = 0; i < tcont_count; ++i) {
+    TcontSource& queue = options.tconts[indices[i]];
+    queue.min_size = 1;
+    queue.max_size = max_sizes[i % 4];
+    queue.port_ids = distinct_values(h, 1 + unsigned(h.random_below(3)), 0xFFFF);
+    queue.backlog = 8;
+  }
+
+  OnuUsEnv env(bench, options);
+  const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
+  bench.configure(bench.random_config(onu_id, distinct_values(h, 2, 0xFFFF)), 0);
+  const std::vector<uint32_t> ids = distinct_values(h, tcont_count + 3, 1u << 14);
+  for (unsigned i = 0; i < tcont_count; ++i) env.set_alloc_entry(indices[i], ids[i], false);
+  const std::vector<uint32_t> foreign(ids.begin() + tcont_count, ids.end());
+
+  // short preambles keep the bursts short, so the frame holds G of them
+  std::vector<UsProfile> profiles;
+  for (unsigned p = 0; p < h.profiles(); ++p) profiles.push_back(onu_profile(h, unsigned(h.random_below(4))));
+  env.set_profiles(profiles);
+  const unsigned fec_mask = unsigned(h.random_below(16));
+  env.set_fec(fec_mask);
+  env.set_laser(unsigned(h.random_below(256)), unsigned(h.random_below(256)));
+  const uint64_t eq_delay_limit = 2 * kFrameBits;
+  env.set_timing(HBL_RESPONSE_TIME_RESET, uint32_t(h.random_below(kFrameBits)));
+  env.set_ind(uint32_t(h.random_below(256)));
+  env.enable();
+  env.ploam_default(timing_message(h, onu_id));
+  for (unsigned m = 0; m < env.ploam_tx_depth(); ++m) env.ploam_send(timing_message(h, onu_id));
+
+  // Verdicts by status as seen on the port; the env compares each one with
+  // the model.
+  std::array<uint64_t, 16> verdicts{};
+  const auto env_outputs = h.on_line_outputs;
+  h.on_line_outputs = [&](const LineOutputs& out) {
+    if (!h.line_reset() && out.link.rsp_valid) {
+      const UsResponse response = UsResponse::unpack(out.link.rsp);
+      if (us_is_verdict(response.status)) ++verdicts[unsigned(response.status) & 15];
+    }
+    env_outputs(out);
+  };
+
+  // maps: G bursts a frame where they fit, within max_allocs allocations
+  const uint32_t frame_words = env.frame_words();
+  const unsigned per_frame = h.max_grants();
+  const unsigned allocs_per_frame = env.max_allocs();
+  const unsigned profile_choices = std::min(4u, h.profiles());
+  bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
+  bench.send_quiet();
+  bench.send_quiet();
+  uint64_t planned = 0;
+  unsigned frame_count = 0;
+  while (planned < target) {
+    std::vector<Allocation> map;
+    uint32_t cursor = 16 + uint32_t(h.random_below(frame_words / 16));
+    unsigned allocations = 0;
+    unsigned previous_repeats = 0;
+    uint32_t previous_words = 0;
+    unsigned profile = unsigned(h.random_below(profile_choices));
+    for (unsigned b = 0; b < per_frame && allocations < allocs_per_frame; ++b) {
+      const unsigned repeats = env.config().profiles[profile].repeats;
+      if (b > 0) {
+        const uint32_t spacing = spacing_words(env, previous_repeats, repeats, previous_words);
+        const unsigned roll = unsigned(h.random_below(100));
+        if (roll < 6) {
+          cursor += uint32_t(h.random_below(spacing + 1));
+        } else if (roll < 92) {
+          cursor += spacing + uint32_t(h.random_below(32));
+        } else {
+          cursor += spacing + uint32_t(h.random_below(frame_words / 40));
+        }
+      }
+      if (h.random_below(4) == 0) {
+        map.push_back(timing_structure(foreign[h.random_below(foreign.size())], uint32_t(h.random_below(frame_words)),
+                                       uint32_t(h.random_below(200)), unsigned(h.random_below(4)), false, false));
+      }
+      const unsigned room = allocs_per_frame - allocations - std::min(allocs_per_frame - allocations,
+                                                                      per_frame - b - 1);
+      const unsigned count = std::max(1u, std::min(chain_length(h, 12), room));
+      const bool ploamu = h.random_below(8) == 0;
+      uint32_t words = 2 + (ploamu ? 12 : 0);
+      std::vector<Allocation> burst;
+      for (unsigned k = 0; k < count; ++k) {
+        const unsigned tcont = unsigned(h.random_below(tcont_count));
+        const uint32_t size = grant_size(h);
+        Allocation allocation = timing_structure(ids[tcont], k == 0 ? cursor : kStartTimeChain, size, profile,
+                                                 h.random_below(2) == 0, k == 0 && ploamu);
+        allocation.fwi = h.random_below(10) == 0;
+        burst.push_back(allocation);
+        words += size;
+      }
+      const bool fec = (fec_mask >> profile) & 1;
+      const uint32_t parity = fec ? (words + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords : 0;
+      // the burst stays inside its upstream frame
+      if (cursor + words + parity >= frame_words) break;
+      map.insert(map.end(), burst.begin(), burst.end());
+      allocations += count;
+      ++planned;
+      cursor += words + parity;
+      previous_repeats = repeats;
+      previous_words = words + parity;
+      profile = unsigned(h.random_below(profile_choices));
+    }
+    env.send_map(map);
+    ++frame_count;
+  }
+
+  // EQ_DELAY changes in the middle of a frame now and then, within two
+  // frames, so that the PHY's grant queue and the descriptor FIFO never
+  // fill
+  env.start();
+  h.set_watchdog(uint64_t(frame_count + 40) * 2 * kFrameBits / uint64_t(h.width()));
+  const auto& frames = bench.line.frames();
+  unsigned changes = 0;
+  for (unsigned f = 8 + unsigned(h.random_below(16)); f + 4 < frame_count; f += 16 + unsigned(h.random_below(32))) {
+    bench.run_to_middle(frames[2 + f]);
+    env.change_eq_delay(uint32_t(h.random_below(eq_delay_limit)));
+    ++changes;
+  }
+  env.run_out(uint64_t(3) * kFrameBits / uint64_t(h.width()));
+  env.finish();
+  env.report("onu_us_timing");
+
+  const OnuUsStats& stats = env.stats();
+  const double cpu = double(std::clock() - cpu_start) / CLOCKS_PER_SEC;
+  std::printf("onu_us_timing: %" PRIu64 " grants in %u frames (%" PRIu64 " planned), %" PRIu64
+              " issued, rejected LATE %" PRIu64 " OVERLAP %" PRIu64 " BAD_FRAME %" PRIu64 " BAD_PROFILE %" PRIu64
+              " FLUSHED %" PRIu64 "; outcomes SENT %" PRIu64 " UNDERRUN %" PRIu64 " ABANDONED %" PRIu64 "; %" PRIu64
+              " bursts checked, %" PRIu64 " with first bit, both tx_en edges and every bit exact; %" PRIu64
+              " SDUs rebuilt; %u EQ_DELAY changes; %.1f CPU s\n",
+              stats.descriptors, frame_count, planned, stats.issued, verdicts[unsigned(UsStatus::kLate)],
+              verdicts[unsigned(UsStatus::kOverlap)], verdicts[unsigned(UsStatus::kBadFrame)],
+              verdicts[unsigned(UsStatus::kBadProfile)], verdicts[unsigned(UsStatus::kFlushed)], stats.sent,
+              stats.underrun, stats.abandoned, stats.bursts_checked, stats.bursts_exact, stats.sdus, changes, cpu);
+
+  if (stats.descriptors < target) {
+    h.fail("onu_us_timing: " + std::to_string(stats.descriptors) + " grants, expected at least " +
+           std::to_string(target));
+  }
+  if (stats.bursts_checked != stats.issued || stats.bursts_exact != stats.issued) {
+    h.fail("onu_us_timing: " + std::to_string(stats.issued) + " issued bursts, " +
+           std::to_string(stats.bursts_checked) + " checked, " + std::to_string(stats.bursts_exact) + " exact");
+  }
+  if (stats.sent * 4 < stats.descriptors * 3) {
+    h.fail("onu_us_timing: stimulus sent only " + std::to_string(stats.sent) + " of " +
+           std::to_string(stats.descriptors) + " grants");
+  }
+  if (verdicts[unsigned(UsStatus::kOverlap)] == 0 || stats.rejected == 0) {
+    h.fail("onu_us_timing: stimulus gave no OVERLAP rejection");
+  }
+  if (stats.sdus == 0 || stats.ploams_fifo == 0 || stats.ploams_default == 0 || stats.dbrus == 0) {
+    h.fail("onu_us_timing: stimulus gave no SDU, FIFO PLOAMu, default PLOAMu or DBRu");
+  }
+}
