@@ -201,7 +201,10 @@ HBL_TEST(onu_us_timing) {
 
   // EQ_DELAY changes in the middle of a frame now and then, within two
   // frames, so that the PHY's grant queue and the descriptor FIFO never
-  // fill
+  // fill. The env's quiet tail covers the first EQ_DELAY only, so quiet
+  // frames for the largest are added to keep the line in sync until the
+  // last burst.
+  for (uint64_t i = 0; i < eq_delay_limit / kFrameBits; ++i) bench.send_quiet();
   env.start();
   h.set_watchdog(uint64_t(frame_count + 40) * 2 * kFrameBits / uint64_t(h.width()));
   const auto& frames = bench.line.frames();
@@ -211,7 +214,7 @@ HBL_TEST(onu_us_timing) {
     env.change_eq_delay(uint32_t(h.random_below(eq_delay_limit)));
     ++changes;
   }
-  env.run_out(uint64_t(3) * kFrameBits / uint64_t(h.width()));
+  env.run_out();
   env.finish();
   env.report("onu_us_timing");
 
