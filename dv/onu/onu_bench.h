@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "common.h"
+#include "cover_points.h"
 #include "harness.h"
 #include "hbl_model.h"
 #include "hbl_xgtc_regs.h"
@@ -81,6 +82,7 @@ class OnuBench {
     };
     h.on_line_outputs = [this](const LineOutputs& out) {
       grants.edge(out.link.grant_valid, out.link.grant_ready, out.link.grant);
+      if (out.link.rsp_valid) cover::onu_response(out.link.rsp);
       if (on_outputs) on_outputs(out);
     };
     phy.set_keep_codewords(true);
@@ -285,6 +287,7 @@ class OnuBench {
     const uint32_t status = read(xgtc_reg(HBL_XGTC_PLOAM_RX_STATUS_OFFSET));
     const unsigned count = HBL_FIELD_GET(status, HBL_XGTC_PLOAM_RX_STATUS_COUNT);
     if (count > ploam_depth) h.fail("onu: PLOAM_RX_STATUS.count " + std::to_string(count));
+    if (count == 0 && predictor.ploam_count() == 0) cover::hit("xgtc.ploam_rx_empty_read");
     const uint64_t sfc = line_sfc();
     for (unsigned m = 0; m < count; ++m) {
       std::array<uint32_t, 14> words{};
@@ -451,6 +454,7 @@ class OnuBench {
         it = pops_after_.erase(it);
       }
       FramePrediction prediction = predictor.frame(delivered);
+      cover::onu_frame(delivered, prediction, predictor.config(), predictor.ploam_count());
       ++frames_predicted;
       stream.expect(prediction);
       grants.expect(prediction);

@@ -665,6 +665,7 @@ void OnuUsEnv::finalize(Burst& burst) {
   UsPacketPrediction prediction;
   if (predicted) {
     prediction = predict_packet(inputs);
+    cover::onu_packet(inputs, ploam_tx_depth_);
     stats_.budget_cuts += prediction.budget_cuts;
     if (prediction.ploam_from_fifo) {
       ++stats_.ploams_fifo;
@@ -764,6 +765,7 @@ void OnuUsEnv::retire() {
 }
 
 void OnuUsEnv::on_outputs(const LineOutputs& out) {
+  if (out.link.rsp_valid) cover::onu_response(out.link.rsp);
   if (h.line_reset() && (out.link.sdu_req_valid || out.link.s_sdu_tready)) {
     fail("sdu_req_valid or s_sdu_tready high at edge " + std::to_string(out.cycle) + " in a line reset");
   }
