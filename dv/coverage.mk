@@ -11,10 +11,27 @@ COVERAGE_MIN ?= 90
 COVERAGE_FLAGS ?= --coverage-line --coverage-user -Wno-SIDEEFFECT $(abspath dv/coverage.vlt) \
 	--output-groups 0
 COVERAGE_CXX_OPT ?= -O1
+# An hbl_onu harness instruments the new RTL only (see the configuration
+# file). Its builds and tests are told by their names, which start with onu_.
+COVERAGE_ONU_FLAGS ?= +define+HBL_COVERAGE_FRAMING_ONLY
 VERILATOR_COVERAGE ?= verilator_coverage
 # cover-point bins, and which of them the run must hit (ci or full)
 COVER_BINS ?= dv/cover_points.list
 COVER_SCOPE ?= ci
+
+# The new RTL of hbl_onu, the framing sublayer's files and the top, is
+# figured apart and held to the same minimum. Its packages are left out, as
+# Verilator writes no point of a package to the data.
+rtl_list = $(addprefix rtl/,$(shell sed -e 's,//.*,,' $(1)))
+COVERAGE_NEW_RTL := $(filter-out %_pkg.sv,$(filter-out $(call rtl_list,rtl/hbl_onu_phy.f),\
+  $(call rtl_list,rtl/hbl_xgtc.f)) rtl/hbl_onu.sv)
+coverage_comma := ,
+coverage_empty :=
+coverage_space := $(coverage_empty) $(coverage_empty)
+# files of the set that hold no coverage point at all
+COVERAGE_NO_POINTS := rtl/hbl_xgtc_regs.sv
+COVERAGE_SETS ?= --set new_rtl=$(subst $(coverage_space),$(coverage_comma),$(strip $(COVERAGE_NEW_RTL))) \
+  $(addprefix --no-points ,$(COVERAGE_NO_POINTS))
 
 # OUT comes from the command line here, as the includer sets its default later
 COVERAGE_RESULT := $(or $(OUT),build)/coverage.result
@@ -35,10 +52,10 @@ coverage_mark := $(or $(OUT),build)/coverage/start
 ifeq ($(dry_run),)
 $(shell mkdir -p $(dir $(coverage_mark))data && touch $(coverage_mark))
 endif
-%.verilator.result: export VERILATOR_EXTRA = $(COVERAGE_FLAGS)
+%.verilator.result: export VERILATOR_EXTRA = $(COVERAGE_FLAGS) $(if $(filter onu_%,$(notdir $@)),$(COVERAGE_ONU_FLAGS))
 %.verilator.result: export CXX_OPT = $(COVERAGE_CXX_OPT)
 %.verilator.result: export COVERAGE_DIR = $(coverage_dir)/data
-%.verilator.stamp: export VERILATOR_EXTRA = $(COVERAGE_FLAGS)
+%.verilator.stamp: export VERILATOR_EXTRA = $(COVERAGE_FLAGS) $(if $(filter onu_%,$(notdir $@)),$(COVERAGE_ONU_FLAGS))
 %.verilator.stamp: export CXX_OPT = $(COVERAGE_CXX_OPT)
 endif
 
@@ -64,7 +81,7 @@ coverage-runs: $$(coverage_harnesses) $$(coverage_test_results)
 $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 	@mkdir -p $(@D)
 	@if $(PYTHON) dv/coverage_summary.py --min $(COVERAGE_MIN) --tool $(VERILATOR_COVERAGE) \
-	  --since $(coverage_dir)/start --bins $(COVER_BINS) --scope $(COVER_SCOPE) \
+	  --since $(coverage_dir)/start --bins $(COVER_BINS) --scope $(COVER_SCOPE) $(COVERAGE_SETS) \
 	  $(coverage_dir) $(coverage_dir)/data $(coverage_ids) \
 	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict coverage ($$(tail -n 1 $(basename $@).log), see $(basename $@).log)" > $@
@@ -112,7 +129,7 @@ $(COVERAGE_CI_RUNS): FORCE
 # the record of make ci, after its runs with coverage and the plain runs
 $(COVERAGE_CI_RESULT): $(COVERAGE_CI_RUNS) $$(coverage_ci_plain_results) FORCE
 	@if $(PYTHON) dv/coverage_summary.py --min $(COVERAGE_MIN) --tool $(VERILATOR_COVERAGE) \
-	  --since $(COVERAGE_CI_OUT)/coverage/start --bins $(COVER_BINS) --scope ci \
+	  --since $(COVERAGE_CI_OUT)/coverage/start --bins $(COVER_BINS) --scope ci $(COVERAGE_SETS) \
 	  --plain-dir $(abspath $(OUT))/test --plain '$(coverage_ci_plain_ids)' --plain-since $(plain_mark) \
 	  $(abspath $(COVERAGE_CI_OUT))/coverage $(abspath $(COVERAGE_CI_OUT))/coverage/data $(coverage_ci_ids) \
 	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \

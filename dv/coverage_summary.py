@@ -4,6 +4,7 @@
 usage: coverage_summary.py [--min PERCENT] [--tool VERILATOR_COVERAGE]
                            [--since FILE] [--bins LIST --scope SCOPE]
                            [--plain-dir DIR --plain 'ID...' [--plain-since FILE]]
+                           [--set NAME=FILE,...]... [--no-points FILE]...
                            OUTDIR DATADIR ID...
 
 Each ID is a test id (NAME.verilator) whose data DATADIR/ID.dat must exist,
@@ -27,6 +28,12 @@ a hit fails the run, and the bin is named.
 The top-level tests given with --plain ran without coverage, so they add
 their cover-point records (DIR/ID.bins, newer than the --plain-since file)
 and no line or branch data.
+
+Each --set names a group of rtl/ files whose lines and branches are summed
+apart and must reach the minimum as well. A file of a set with no point in
+the data fails the run, as its coverage was not measured, unless it is
+named with --no-points as a file that holds none; such a file with points
+fails the run too.
 """
 
 import argparse
@@ -187,6 +194,43 @@ def summarize(counts, point_fields):
     return out, totals
 
 
+def parse_set(text):
+    name, _, files = text.partition("=")
+    files = [item.strip() for item in files.split(",") if item.strip()]
+    if not name or not files:
+        raise argparse.ArgumentTypeError(f"set not understood: {text}")
+    return name, files
+
+
+def summarize_set(name, members, counts, empty):
+    # (lines, totals, files whose points disagree with the list of files without any)
+    files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    for point, count in counts.items():
+        kind = point[3]
+        if point[0] in members and kind in ("line", "branch"):
+            files[point[0]][kind][1] += 1
+            files[point[0]][kind][0] += 1 if count else 0
+    measured = set(files)
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    out = [f"set {name} ({len(members)} files):"]
+    for member in members:
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total = files[member][kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            cells.append(f"{percent(hit, total)} {hit:4}/{total:<4}")
+        note = ""
+        if member in measured and member in empty:
+            note = "  has points, though listed as holding none"
+        elif member not in measured:
+            note = "  holds no point" if member in empty else "  not measured"
+        out.append(f"  {member:32} {cells[0]:>15} {cells[1]:>15}{note}")
+    cells = [f"{percent(*totals[kind])} {totals[kind][0]:4}/{totals[kind][1]:<4}" for kind in ("line", "branch")]
+    out.append(f"  {'total':32} {cells[0]:>15} {cells[1]:>15}")
+    return out, totals, [member for member in members if (member in measured) == (member in empty)]
+
+
 def read_bin_list(path):
     bins = {}
     with open(path, encoding="utf-8") as source:
@@ -295,6 +339,10 @@ def main():
     parser.add_argument("--plain-dir", help="folder of the records of the runs without coverage")
     parser.add_argument("--plain", default="", help="top-level test ids run without coverage")
     parser.add_argument("--plain-since", help="file touched before the runs without coverage")
+    parser.add_argument("--set", action="append", type=parse_set, default=[], dest="sets",
+                        help="NAME=FILE,... of rtl/ files figured apart, each held to the minimum")
+    parser.add_argument("--no-points", action="append", default=[], dest="no_points",
+                        help="a file of a set that holds no coverage point")
     parser.add_argument("outdir")
     parser.add_argument("data_dir")
     parser.add_argument("ids", nargs="*")
@@ -320,6 +368,12 @@ def main():
         run_tool([args.tool, "--write", merged] + files)
         counts, point_fields = read_points(merged, rtl_data, groups)
         out, totals = summarize(counts, point_fields)
+        set_figures = []
+        for name, members in args.sets:
+            set_lines, set_totals, unmeasured = summarize_set(name, members, counts, set(args.no_points))
+            out.append("")
+            out.extend(set_lines)
+            set_figures.append((name, set_totals, unmeasured))
         if args.bins:
             listed = read_bin_list(args.bins)
             test_list = os.environ.get("TEST_LIST", "dv/tests.list")
@@ -383,6 +437,17 @@ def main():
         figures.append(f"{label} {value:.1f} % ({hit}/{total})")
         if value < args.min:
             short.append(f"{label} below {args.min:g} %")
+    for name, set_totals, unmeasured in set_figures:
+        for kind, label in (("line", "lines"), ("branch", "branches")):
+            hit, total = set_totals[kind]
+            value = 100.0 * hit / total if total else 0.0
+            figures.append(f"{name} {label} {value:.1f} % ({hit}/{total})" if total else f"{name} {label} -")
+            if not total or value < args.min:
+                short.append(f"{name} {label} below {args.min:g} %")
+        if unmeasured:
+            short.append(f"{len(unmeasured)} files of {name} not measured, or listed as holding no point and measured "
+                         f"({', '.join(unmeasured[:4])}"
+                         f"{', ...' if len(unmeasured) > 4 else ''})")
     if bin_figure:
         figures.append(bin_figure)
         if bins_missing:
