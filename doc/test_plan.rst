@@ -397,6 +397,12 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
        header with a correct HEC in an uncorrectable codeword, a PLI that
        runs past the payload, and a loss of signal inside an XGEM frame of
        an enabled port, then resync
+   * - ``onu_hec_fields_*``
+     - four frames with an HLend of 0 to 3 flips, the first three with
+       eight allocation structures of other ONUs of 0 to 3 flips each and
+       XGEM headers of 0 to 2 flips, then a frame with one header of three
+       flips half-way; the corrections, failures and the HEC loss counted
+       exactly
    * - ``onu_ploam_*``
      - PLOAM messages for this ONU, for others and broadcast while the
        ONU-ID is unassigned, assigned and changed, fifteen messages with no
@@ -539,13 +545,23 @@ The CI coverage set is every unit testbench and the top-level tests named
 in ``dv/tests_coverage.list``. ``make ci`` builds the Verilator runs of the
 unit testbenches, and of any test marked ``line`` in that list, with
 coverage, in the folder ``build/cov`` and in place of the runs without it.
-No test is marked, because the unit testbenches alone hit all but nine of
-the line and branch points that the whole set hits, and a coverage build of
-a harness costs far more than the runs on it. The top-level tests of the
-list run without coverage and add their cover-point records only. The
+No test of the PHY's harness is marked, because the unit testbenches alone
+hit all but nine of the line and branch points that the whole set hits, and
+a coverage build of a harness costs far more than the runs on it. The
+subsystem top ``hbl_onu`` and the framing sublayer's top ``hbl_xgtc`` have
+no testbench of their own, so ``onu_us_budget_cut_xgspon_w64`` is marked.
+Its harness build instruments only the new RTL (``dv/coverage.vlt`` leaves
+the PHY's files out under ``HBL_COVERAGE_FRAMING_ONLY``, which
+``dv/coverage.mk`` defines for the builds and tests named ``onu_*``), as
+the PHY is measured by its own testbenches. The other top-level tests of
+the list run without coverage and add their cover-point records only. The
 record ``coverage.result`` merges the data and passes when lines and
-branches of ``rtl/`` each reach 90 % and every cover-point bin of scope
-``ci`` has a hit (below). A run without data or record, or with one older
+branches of ``rtl/`` each reach 90 %, the same holds for the new RTL
+alone, and every cover-point bin of scope ``ci`` has a hit (below). The new
+RTL is every file of ``rtl/hbl_xgtc.f`` that is not in
+``rtl/hbl_onu_phy.f``, and ``rtl/hbl_onu.sv``, without the packages. A file
+of it with no point in the data fails the record, except
+``hbl_xgtc_regs.sv``, which holds only instances and no point. A run without data or record, or with one older
 than the run, fails the record. ``make test COVERAGE=1`` builds every
 Verilator run of the list with coverage instead, and ``make coverage`` does
 that in its own folder and leaves annotated sources there. The simulator
@@ -676,6 +692,59 @@ named are those whose runs hit the harness bins, from the CI set for scope
      - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``, ``ci``
      - ``reset_mid_traffic``
      - ``reset_mid_traffic`` once each round has been checked
+   * - framing sublayer: HEC outcome of the HLend, of an allocation
+       structure and of an XGEM header, with 0, 1 or 2 bits corrected or
+       the structure refused (3)
+     - ``xgtc.hec_hlend_flips_*``, ``xgtc.hec_alloc_flips_*`` and
+       ``xgtc.hec_xgem_flips_*`` (0 to 3), ``ci``
+     - ``onu_hec_fields_xgspon_w64`` (all), ``onu_ds_hec_xgspon_w64``,
+       ``onu_ds_random_xgspon_w64``
+     - ``OnuBench`` for each frame that the model predicts, from the
+       structures delivered outside uncorrectable codewords
+   * - framing sublayer: bursts of 1, 2, 3 to 7 and 8 or more allocations,
+       and a chained allocation with no open burst
+     - ``xgtc.burst_allocs_*`` (1, 2, 3_7, 8_up), ``xgtc.chain_orphan``,
+       ``ci``
+     - ``onu_bwmap_max_xgspon_w64`` (1, 2, 8 or more, orphan),
+       ``onu_ds_random_xgspon_w64`` (3 to 7)
+     - ``OnuBench`` for each map of a predicted frame, over the structures
+       of the ONU's Alloc-IDs
+   * - framing sublayer: an answer whose last fragment fills the budget
+       exactly, one that leaves 4 or 8 bytes, an SDU larger than what is
+       left (cut by the source and resumed), a fragment that breaks the
+       budget (cut by the framer), and an SDU across 3 or more allocations
+     - ``xgtc.frag_*`` (exact, leave_4, leave_8, larger, budget_cut),
+       ``xgtc.sdu_across_3_allocs``, ``ci``
+     - ``onu_us_fragments_*`` (by their shape), ``onu_us_budget_cut_xgspon_w64``
+     - ``OnuUsEnv`` for each packet compared with the packet predictor, from
+       the source's answers
+   * - framing sublayer: PLOAM receive FIFO full, overflowed and read while
+       empty, PLOAM transmit FIFO full and empty at a PLOAMu grant,
+       descriptor FIFO full and allocation queue full
+     - ``xgtc.ploam_rx_full``, ``xgtc.ploam_rx_overflow``,
+       ``xgtc.ploam_rx_empty_read``, ``xgtc.ploam_tx_full_at_ploamu``,
+       ``xgtc.ploam_tx_empty_at_ploamu``, ``xgtc.descriptor_fifo_full``,
+       ``xgtc.alloc_queue_full``, ``ci``
+     - ``onu_ploam_xgspon_w64`` (receive), ``onu_ds_random_xgspon_w64``
+       (empty read), ``onu_us_ploam_xgspon_w64`` (transmit),
+       ``onu_bwmap_max_xgspon_w64`` (descriptors, queue)
+     - ``OnuBench`` for each predicted frame (the model's drops and the
+       messages it holds) and for each status read that finds the receive
+       FIFO empty as the model does, ``OnuUsEnv`` for each PLOAMu packet
+   * - framing sublayer: loss of XGEM delineation by an uncorrectable
+       header, by a header with a byte from an uncorrectable codeword and
+       by a PLI past the payload
+     - ``xgtc.loss_hec``, ``xgtc.loss_errored``, ``xgtc.loss_pli``, ``ci``
+     - ``onu_ds_hec_xgspon_w64``
+     - ``OnuBench`` for each predicted frame
+   * - framing sublayer: each verdict and outcome that the framer receives
+     - ``xgtc.verdict_*`` (issued, late, overlap, bad_frame, bad_profile,
+       flushed), ``xgtc.outcome_*`` (sent, underrun, abandoned), ``ci``
+     - ``onu_us_rejects_xgspon_w64`` (ISSUED, SENT and every rejection but
+       FLUSHED), ``onu_us_flush_underrun_xgspon_w64`` (FLUSHED, UNDERRUN,
+       ABANDONED)
+     - ``OnuBench`` and ``OnuUsEnv`` for each response on the link between
+       ``hbl_xgtc`` and the PHY
 
 The strobe cycle of a bit is the line cycle of the four-cycle strobe period
 in which the bit would leave if the gearbox took one word a cycle, counted
