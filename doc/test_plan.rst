@@ -561,7 +561,8 @@ alone, and every cover-point bin of scope ``ci`` has a hit (below). The new
 RTL is every file of ``rtl/hbl_xgtc.f`` that is not in
 ``rtl/hbl_onu_phy.f``, and ``rtl/hbl_onu.sv``, without the packages. A file
 of it with no point in the data fails the record, except
-``hbl_xgtc_regs.sv``, which holds only instances and no point. A run without data or record, or with one older
+``hbl_xgtc.sv`` and ``hbl_xgtc_regs.sv``, which hold only instances and
+connections and no point. A run without data or record, or with one older
 than the run, fails the record. ``make test COVERAGE=1`` builds every
 Verilator run of the list with coverage instead, and ``make coverage`` does
 that in its own folder and leaves annotated sources there. The simulator

@@ -29,7 +29,7 @@ coverage_comma := ,
 coverage_empty :=
 coverage_space := $(coverage_empty) $(coverage_empty)
 # files of the set that hold no coverage point at all
-COVERAGE_NO_POINTS := rtl/hbl_xgtc_regs.sv
+COVERAGE_NO_POINTS := rtl/hbl_xgtc.sv rtl/hbl_xgtc_regs.sv
 COVERAGE_SETS ?= --set new_rtl=$(subst $(coverage_space),$(coverage_comma),$(strip $(COVERAGE_NEW_RTL))) \
   $(addprefix --no-points ,$(COVERAGE_NO_POINTS))
 
