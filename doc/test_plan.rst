@@ -789,6 +789,17 @@ comment that gives the reason:
      - default arms of the field decode, as fields 5 to 7 of a profile are
        not registers and never decoded
 
+No point of the new RTL is excluded. On the final RTL of release 1.1 the
+CI set leaves six of its points without a hit. Three are the default arms
+of the state machines of ``hbl_xgem_tx.sv`` and ``hbl_xgtc_us_framer.sv``
+(two), which no state reaches because the four encodings of each state
+register are all named. Two are the zero arms of the PLOAM transmit and
+default window reads in ``hbl_xgtc_regs_line.sv``, which the window decode
+already keeps to the twelve message words. The last is the commit of the
+allocation queue (``hbl_xgtc_bwmap_fifo.sv``) at an edge with no write,
+which neither the unit testbench nor ``onu_us_budget_cut_xgspon_w64``
+produced and which was not analysed further.
+
 ``cover_regs_clamps`` writes every clamped line-domain field at its limit,
 one past it and at the far end of its encoding, and reads each back against
 the register model. Verilator counts no hit for a function branch that ends
