@@ -272,7 +272,10 @@ void check_random_errors(std::mt19937_64& rng) {
   RandomOptions options = default_options();
   options.header_flip_rate = 0.01;
   unsigned truncated_open = 0, errored_frames = 0, lost_errored = 0;
-  for (unsigned n = 0; n < 400; ++n) {
+  // 400 frames at least, and more until every kind of case has come often
+  // enough, as some seeds truncate few frames inside an open XGEM frame
+  const auto enough = [&]() { return truncated_open > 5 && errored_frames > 40 && lost_errored > 10; };
+  for (unsigned n = 0; n < 400 || (!enough() && n < 1600); ++n) {
     const std::string tag = "random errors " + std::to_string(n) + ": ";
     XgtcFrameSpec spec = random_frame(rng, options);
     XgtcFrame frame = build_frame(spec);
@@ -349,9 +352,8 @@ void check_random_errors(std::mt19937_64& rng) {
     lost_errored += loss == Loss::kErrored;
     check(index == got.xgem.size() && got.loss == loss, tag + "delivered count or loss");
   }
-  check(truncated_open > 5 && errored_frames > 40 && lost_errored > 10,
-        "random errors: too few cases " + std::to_string(truncated_open) + " " + std::to_string(errored_frames) + " " +
-            std::to_string(lost_errored));
+  check(enough(), "random errors: too few cases " + std::to_string(truncated_open) + " " +
+                     std::to_string(errored_frames) + " " + std::to_string(lost_errored));
 }
 
 // directed cases
@@ -757,11 +759,18 @@ void check_stream(std::mt19937_64& rng) {
       // change 6 sets bytes outside TKEEP, which must be 0
       bool partial = false;
       for (const XgemRx& x : got.xgem) partial = partial || x.payload.size() % unsigned(width / 8) != 0 || x.payload.empty();
-      const bool should = change >= 1 && change <= 3 ? got.xgem[victim].payload.size() > 0 || change == 3
-                                                      : change == 5 || (change == 6 && partial);
-      if (change == 2 && got.xgem[victim].payload.empty()) continue;
+      // The flip of change 1 lands on a kept byte, or on the unkept byte of
+      // the one beat a PLI 0 frame leaves, which must be 0 all the same.
+      const bool empty = got.xgem[victim].payload.empty();
+      const bool should = change >= 1 && change <= 3 ? !empty || change != 2 : change == 5 || (change == 6 && partial);
+      if (change == 2 && empty) continue;
       check(caught == should, "stream W=" + std::to_string(width) + ": change " + std::to_string(change) +
                                   (caught ? " flagged: " + checker.errors().front() : " not flagged"));
+      if (change == 1 && caught) {
+        const std::string& error = checker.errors().front();
+        const bool reason = error.find(empty ? "is not kept and not 0" : "payload of") != std::string::npos;
+        check(reason, "stream W=" + std::to_string(width) + ": change 1 flagged for another fault: " + error);
+      }
     }
   }
 }
