@@ -478,6 +478,8 @@ void OnuPredictor::line_reset() {
   open_ = false;
   lfsr_ = 1;
   fifo_count_ = queue_count_ = 0;
+  map_active_ = false;
+  map_next_ = 0;
 }
 
 void OnuPredictor::ploam_pop() {
@@ -486,51 +488,85 @@ void OnuPredictor::ploam_pop() {
 
 FramePrediction OnuPredictor::frame(const DeliveredFrame& delivered) {
   FramePrediction out;
-  out.sfc = delivered.sfc;
-  out.received_bytes = uint32_t(delivered.bytes.size());
   if (delivered.bytes.size() > kXgtcBytes || delivered.bytes.size() % kRsK != 0 ||
       delivered.uncorrectable.size() != delivered.bytes.size() / kRsK ||
       (!delivered.truncated && delivered.bytes.size() != kXgtcBytes) || delivered.bytes.empty()) {
     throw std::invalid_argument("xgtc: delivered frame is not whole codewords");
   }
-
-  // an HLend from an uncorrectable codeword can decode to wrong lengths
-  const HecResult hlend = hec32_decode(load_be32(delivered.bytes.data()));
-  if (!hlend.valid || delivered.uncorrectable[0]) {
-    out.events.hlend_fail = 1;
-    totals_ += out.events;
-    return out;
-  }
-  out.accepted = true;
-  out.events.frame_ok = 1;
-  out.events.hlend_corrected = hlend.flipped ? 1 : 0;
-  out.bwmap_len = unsigned(hlend.field >> 8) & kMaxBwmapLen;
-  out.ploam_count = unsigned(hlend.field) & kMaxPloamCount;
-  out.payload_start = header_bytes(out.bwmap_len, out.ploam_count);
-  header(delivered, out);
-  bwmap(out, out);
-  payload(delivered, out);
-  totals_ += out.events;
+  map_start(delivered, out);
+  frame_rest(delivered, out);
   return out;
 }
 
-// Units up to the cut. A truncated frame is cut at a codeword boundary, a
-// multiple of 8 bytes, and units start 4 bytes off it, so the cut always
-// falls inside a unit. That unit closes the frame with its first word and a
-// second word of 0.
+bool OnuPredictor::map_start(const DeliveredFrame& partial, FramePrediction& out) {
+  if (partial.bytes.empty() || partial.uncorrectable.empty()) throw std::invalid_argument("xgtc: no codeword to start a map");
+  out = FramePrediction();
+  map_active_ = false;
+  if (!hlend(partial, out)) return false;
+  // the frame record closes a burst left open by a map cut between structures
+  close_burst(out);
+  if (!config_.grants_held) fifo_count_ = queue_count_ = 0;
+  map_active_ = true;
+  map_next_ = 0;
+  return true;
+}
+
+void OnuPredictor::frame_rest(const DeliveredFrame& delivered, FramePrediction& out) {
+  out.received_bytes = uint32_t(delivered.bytes.size());
+  if (out.accepted) {
+    map_take(delivered, out, true);
+    header(delivered, out);
+    payload(delivered, out);
+  }
+  totals_ += out.events;
+}
+
+// an HLend from an uncorrectable codeword can decode to wrong lengths
+bool OnuPredictor::hlend(const DeliveredFrame& delivered, FramePrediction& out) {
+  out.sfc = delivered.sfc;
+  out.received_bytes = uint32_t(delivered.bytes.size());
+  const HecResult decoded = hec32_decode(load_be32(delivered.bytes.data()));
+  if (!decoded.valid || delivered.uncorrectable[0]) {
+    out.events.hlend_fail = 1;
+    return false;
+  }
+  out.accepted = true;
+  out.events.frame_ok = 1;
+  out.events.hlend_corrected = decoded.flipped ? 1 : 0;
+  out.bwmap_len = unsigned(decoded.field >> 8) & kMaxBwmapLen;
+  out.ploam_count = unsigned(decoded.field) & kMaxPloamCount;
+  out.payload_start = header_bytes(out.bwmap_len, out.ploam_count);
+  return true;
+}
+
+// Allocation units up to the cut, as far as `delivered` holds them. A
+// truncated frame is cut at a codeword boundary, a multiple of 8 bytes, and
+// units start 4 bytes off it, so the cut always falls inside a unit. That
+// unit closes the frame with its first word and a second word of 0.
+void OnuPredictor::map_take(const DeliveredFrame& delivered, FramePrediction& out, bool whole) {
+  if (!map_active_) return;
+  const uint32_t cut = uint32_t(delivered.bytes.size());
+  const uint8_t* bytes = delivered.bytes.data();
+  for (; map_next_ < out.bwmap_len; ++map_next_) {
+    const uint32_t start = kHlendBytes + kAllocBytes * map_next_;
+    if (start + kAllocBytes > cut) {
+      if (!whole) return;
+      // a map cut by truncation ends with an errored unit, which closes it
+      if (start < cut) structure({UnitKind::kAlloc, true, true, true, cut_unit(bytes, start, cut)}, out);
+      map_active_ = false;
+      return;
+    }
+    structure({UnitKind::kAlloc, true, true, delivered.errored(start, kAllocBytes), load_be64(bytes + start)}, out);
+  }
+  close_burst(out);
+  map_active_ = false;
+}
+
+// PLOAM units up to the cut, after the map's; a map cut by truncation
+// leaves none
 void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out) {
   const uint32_t cut = uint32_t(delivered.bytes.size());
   const uint8_t* bytes = delivered.bytes.data();
-
-  for (unsigned i = 0; i < out.bwmap_len; ++i) {
-    const uint32_t start = kHlendBytes + kAllocBytes * i;
-    if (start >= cut) return;
-    if (start + kAllocBytes > cut) {
-      out.units.push_back({UnitKind::kAlloc, true, true, true, cut_unit(bytes, start, cut)});
-      return;
-    }
-    out.units.push_back({UnitKind::kAlloc, true, true, delivered.errored(start, kAllocBytes), load_be64(bytes + start)});
-  }
 
   for (unsigned m = 0; m < out.ploam_count; ++m) {
     const uint32_t start = header_bytes(out.bwmap_len, m);
@@ -570,54 +606,49 @@ void OnuPredictor::header(const DeliveredFrame& delivered, FramePrediction& out)
   }
 }
 
-// The bandwidth map, from the frame record and the allocation units as the
-// parser gives them.
-void OnuPredictor::bwmap(const FramePrediction& frame, FramePrediction& out) {
-  // the frame record closes a burst left open by a map cut between structures
-  close_burst(out);
-  if (!config_.grants_held) fifo_count_ = queue_count_ = 0;
-
-  unsigned structures = 0;
-  for (const Unit& unit : frame.units) {
-    if (unit.kind != UnitKind::kAlloc) break;
-    ++structures;
-    const HecResult decoded = hec_decode(unit.data);
-    if (!decoded.valid || unit.errored) {
-      ++out.events.alloc_fail;
-      close_burst(out);
-      continue;
-    }
-    if (decoded.flipped) ++out.events.alloc_corrected;
-    const Allocation allocation = allocation_of(decoded.field);
-    const int tcont = alloc_lookup(config_, allocation.alloc_id);
-    if (tcont < 0) {
-      close_burst(out);
-      continue;
-    }
-    ++out.events.alloc_matched;
-    if (allocation.fwi) ++out.events.fwi;
-
-    if (allocation.start_time == kStartTimeChain) {
-      if (!open_) {
-        ++out.events.chain_orphan;
-        continue;
-      }
-      ++stats_.chained;
-    } else {
-      close_burst(out);
-      open_ = true;
-      burst_ = Burst();
-      burst_.sfc = frame.sfc;
-      burst_.first = allocation;
-      burst_.random_delay = config_.allocs[size_t(tcont)].random_delay;
-    }
-    // the allocations of the open burst take places while they wait
-    if (queue_count_ + burst_.allocations >= config_.alloc_queue) burst_.queue_full = true;
-    ++burst_.allocations;
-    burst_.grant_sum += allocation.grant_size;
+// one allocation structure of the bandwidth map, as the parser gives it
+void OnuPredictor::structure(const Unit& unit, FramePrediction& out) {
+  out.units.push_back(unit);
+  const HecResult decoded = hec_decode(unit.data);
+  if (!decoded.valid || unit.errored) {
+    ++out.events.alloc_fail;
+    close_burst(out);
+    return;
   }
-  // a map cut by truncation ends with an errored unit, which has closed it
-  if (structures == frame.bwmap_len) close_burst(out);
+  if (decoded.flipped) ++out.events.alloc_corrected;
+  const Allocation allocation = allocation_of(decoded.field);
+  const int tcont = alloc_lookup(config_, allocation.alloc_id);
+  if (tcont < 0) {
+    close_burst(out);
+    return;
+  }
+  ++out.events.alloc_matched;
+  if (allocation.fwi) ++out.events.fwi;
+
+  if (allocation.start_time == kStartTimeChain) {
+    if (!open_) {
+      ++out.events.chain_orphan;
+      return;
+    }
+    ++stats_.chained;
+  } else {
+    close_burst(out);
+    open_ = true;
+    burst_ = Burst();
+    burst_.sfc = out.sfc;
+    burst_.first = allocation;
+    burst_.random_delay = config_.allocs[size_t(tcont)].random_delay;
+  }
+  // the allocations of the open burst take places while they wait
+  if (queue_count_ + burst_.allocations >= config_.alloc_queue) burst_.queue_full = true;
+  ++burst_.allocations;
+  burst_.grant_sum += allocation.grant_size;
+  BurstAllocation listed;
+  listed.tcont = unsigned(tcont);
+  listed.dbru = allocation.dbru;
+  listed.ploamu = allocation.ploamu;
+  listed.grant_size = allocation.grant_size;
+  burst_.list.push_back(listed);
 }
 
 void OnuPredictor::close_burst(FramePrediction& out) {
@@ -643,6 +674,9 @@ void OnuPredictor::close_burst(FramePrediction& out) {
   grant.fec_on = (config_.fec_on >> first.profile) & 1;
   grant.seed = (burst_.sfc & kFieldMask) << 7 | (first.start_time & 0x7F);
   grant.start = first.start_time;
+  grant.sfc = burst_.sfc;
+  grant.random_delay = burst_.random_delay;
+  grant.allocations = std::move(burst_.list);
   if (burst_.random_delay) {
     lfsr_ = random_delay_step(lfsr_);
     const uint32_t frame_end = config_.us_frame_words - 1;
@@ -856,6 +890,11 @@ void GrantChecker::fail(const std::string& what) {
 
 void GrantChecker::expect(const FramePrediction& frame) {
   for (const BwmapGrant& grant : frame.grants) expected_.push_back(grant);
+  compare();
+}
+
+void GrantChecker::expect(const BwmapGrant& grant) {
+  expected_.push_back(grant);
   compare();
 }
 

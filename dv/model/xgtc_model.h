@@ -207,6 +207,14 @@ bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci);
 // T-CONT index of the lowest valid entry with the Alloc-ID, or -1
 int alloc_lookup(const OnuConfig& config, uint32_t alloc_id);
 
+// an allocation of a burst as the framer takes it from the queue
+struct BurstAllocation {
+  unsigned tcont = 0;
+  bool dbru = false;
+  bool ploamu = false;
+  uint32_t grant_size = 0;
+};
+
 // grant descriptor of the bandwidth map, hbl_grant_req_t with start_ref
 struct BwmapGrant {
   bool start_ref = true;
@@ -218,6 +226,11 @@ struct BwmapGrant {
   bool fec_on = false;
   uint64_t seed = 0;
   uint32_t delay = 0;  // model only: the random delay in start
+  // model only: the frame whose map opened the burst, the entry's random
+  // delay flag and the allocation list in map order
+  uint64_t sfc = 0;
+  bool random_delay = false;
+  std::vector<BurstAllocation> allocations;
 
   static BwmapGrant unpack(const std::array<uint32_t, 4>& words);
   bool operator==(const BwmapGrant& other) const;
@@ -310,6 +323,15 @@ class OnuPredictor {
   OnuConfig& config() { return config_; }
 
   FramePrediction frame(const DeliveredFrame& delivered);
+  // The same in steps, so that descriptors are predicted as the codewords
+  // that close their bursts arrive: map_start from the first codewords
+  // (false when the HLend drops the frame), map_take each time more of the
+  // frame has arrived, then frame_rest with the whole frame. Every grant
+  // goes to the back of out.grants as its burst closes.
+  bool map_start(const DeliveredFrame& partial, FramePrediction& out);
+  void map_take(const DeliveredFrame& delivered, FramePrediction& out, bool whole = false);
+  bool map_active() const { return map_active_; }
+  void frame_rest(const DeliveredFrame& delivered, FramePrediction& out);
 
   // the receive FIFO as software sees it
   unsigned ploam_count() const { return unsigned(fifo_.size()); }
@@ -334,10 +356,12 @@ class OnuPredictor {
     unsigned allocations = 0;
     uint64_t grant_sum = 0;
     bool queue_full = false;
+    std::vector<BurstAllocation> list;
   };
+  bool hlend(const DeliveredFrame& delivered, FramePrediction& out);
+  void structure(const Unit& unit, FramePrediction& out);
   void header(const DeliveredFrame& delivered, FramePrediction& out);
   void payload(const DeliveredFrame& delivered, FramePrediction& out);
-  void bwmap(const FramePrediction& frame, FramePrediction& out);
   void close_burst(FramePrediction& out);
 
   OnuConfig config_;
@@ -349,6 +373,8 @@ class OnuPredictor {
   uint32_t lfsr_ = 1;
   unsigned fifo_count_ = 0;   // descriptors in the FIFO
   unsigned queue_count_ = 0;  // allocations in the queue, the open burst's included
+  bool map_active_ = false;   // a map is being taken
+  unsigned map_next_ = 0;     // its next structure
 };
 
 // Scoreboard of the descriptors that the PHY takes (grant_valid and
@@ -357,6 +383,7 @@ class OnuPredictor {
 class GrantChecker {
  public:
   void expect(const FramePrediction& frame);
+  void expect(const BwmapGrant& grant);
   // one line edge of the link
   void edge(bool valid, bool ready, const std::array<uint32_t, 4>& words);
   // descriptors not yet taken are lost, and the tag count restarts

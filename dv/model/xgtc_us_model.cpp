@@ -418,18 +418,21 @@ UsPacketPrediction predict_packet(const UsPacketInputs& in) {
     const SduAnswer* answer = a < in.answers.size() ? in.answers[a] : nullptr;
     if (dbru_sent(allocation)) words.push_back(dbru_word(answer ? answer->occupancy : 0));
     uint32_t left = xgem_budget(allocation);
+    uint64_t& sdu_bytes = out.sdu_bytes.emplace_back(0);
     if (answer) {
       for (const SduFragment& fragment : answer->fragments) {
         if (8 + padded(fragment.length) <= left) {
           append_header(words, fragment.length, fragment.port_id, fragment.sdu_end);
           append_bytes(words, fragment.bytes, fragment.length);
           left -= 8 + padded(fragment.length);
+          if (fragment.port_id != kPortIdle) sdu_bytes += fragment.length;
           continue;
         }
         ++out.budget_cuts;
         if (left >= 8) {
           append_header(words, left - 8, fragment.port_id, false);
           append_bytes(words, fragment.bytes, left - 8);
+          if (fragment.port_id != kPortIdle) sdu_bytes += left - 8;
           left = 0;
         }
         break;

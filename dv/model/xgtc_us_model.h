@@ -28,12 +28,7 @@ uint32_t dbru_word(uint32_t occupancy);
 uint32_t us_header_word(uint32_t onu_id, uint32_t ind);
 
 // one allocation of an issued burst, in map order (hbl_xgtc_alloc_t)
-struct UsAllocation {
-  unsigned tcont = 0;
-  bool dbru = false;
-  bool ploamu = false;
-  uint32_t grant_size = 0;
-};
+using UsAllocation = BurstAllocation;
 
 bool dbru_sent(const UsAllocation& allocation);
 // XGEM byte budget of the allocation's request
@@ -213,6 +208,9 @@ struct UsPacketPrediction {
   bool ploam_from_fifo = false;
   bool ploam_default = false;
   unsigned budget_cuts = 0;
+  // per allocation, the PLIs of its non-idle XGEM frames (what a lost burst
+  // adds to TCONT_LOST_BYTES)
+  std::vector<uint64_t> sdu_bytes;
 };
 
 UsPacketPrediction predict_packet(const UsPacketInputs& inputs);

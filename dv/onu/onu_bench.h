@@ -8,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -69,6 +70,10 @@ class OnuBench {
       data = word.data;
       sd = word.sd;
       phy.push(word);
+      if (phy.codewords().size() != codewords_seen_) {
+        codewords_seen_ = phy.codewords().size();
+        predict_head();
+      }
       if (cycle % kCollectCycles == 0) collect();
     };
     h.on_line_cycle = [this](uint64_t cycle, const AxiBeat*, bool slip) {
@@ -150,6 +155,11 @@ class OnuBench {
     if (wanted.random_range != config.random_range) {
       write(xgtc_reg(HBL_XGTC_RANDOM_DELAY_OFFSET), wanted.random_range & 0xFFFF);
     }
+    expect_config(wanted, from_sfc);
+  }
+
+  // the same for the model alone, where the caller has written the registers
+  void expect_config(const OnuConfig& wanted, uint64_t from_sfc) {
     config.onu_id = wanted.onu_id;
     config.onu_id_valid = wanted.onu_id_valid;
     for (unsigned p = 0; p < ports && p < wanted.ports.size(); ++p) config.ports[p] = wanted.ports[p];
@@ -169,7 +179,44 @@ class OnuBench {
   // RANDOM_SEED, in the design at once and in the model before frame `from_sfc`
   void load_seed(uint32_t seed, uint64_t from_sfc) {
     write(xgtc_reg(HBL_XGTC_RANDOM_SEED_OFFSET), seed);
-    pending_seeds_[from_sfc] = seed;
+    expect_seed(seed, from_sfc);
+  }
+
+  void expect_seed(uint32_t seed, uint64_t from_sfc) { pending_seeds_[from_sfc] = seed; }
+
+  // Models of a line reset: the SerDes drops its slips, the PHY model starts
+  // again from hunt, the framing sublayer model and the descriptor
+  // scoreboard lose what is in flight, and the configuration is back at its
+  // reset values. Frames finished before it are predicted first.
+  void line_reset_models() {
+    predict_now();
+    serdes.line_reset();
+    phy = Predictor(h.width());
+    phy.set_keep_codewords(true);
+    phy.set_sync_config(SyncConfig());
+    codewords_seen_ = 0;
+    head_open_ = false;
+    head_taking_ = false;
+    head_frame_ = kNoFrame;
+    predictor.line_reset();
+    grants.line_reset();
+    for (PortEntry& entry : config.ports) entry = PortEntry();
+    for (AllocEntry& entry : config.allocs) entry = AllocEntry();
+    config.onu_id = 0;
+    config.onu_id_valid = false;
+    config.fec_on = 0;
+    config.random_range = 0;
+    config.grants_held = false;
+    pending_configs_.clear();
+    pending_seeds_.clear();
+    pending_releases_.clear();
+    pops_after_.clear();
+  }
+
+  // predictions of every frame, or frame map, that the PHY model has finished
+  void predict_now() {
+    predict_head();
+    collect();
   }
 
   // US_CTRL.enable. With it at 0 the PHY takes no descriptor and the framer
@@ -410,6 +457,8 @@ class OnuBench {
   XgemStreamChecker stream;
   GrantChecker grants;
   std::function<void(const LineOutputs&)> on_outputs;
+  // each predicted descriptor, as soon as its burst closes
+  std::function<void(const BwmapGrant&)> on_grant;
   unsigned strobe_phase = 0;
   size_t held_grants = 0;  // descriptors that stay in the FIFO at the end
   unsigned ports = 0;
@@ -424,36 +473,104 @@ class OnuBench {
   bool keep_predictions = false;
 
  private:
+  static constexpr uint64_t kNoFrame = UINT64_MAX;
+
+  // register writes and PLOAM pops that take effect before frame `sfc`
+  void apply_pending(uint64_t sfc) {
+    for (auto it = pending_configs_.begin(); it != pending_configs_.end() && it->first <= sfc;) {
+      const std::vector<PortEntry> kept_ports = it->second.ports;
+      predictor.config().onu_id = it->second.onu_id;
+      predictor.config().onu_id_valid = it->second.onu_id_valid;
+      predictor.config().ports = kept_ports;
+      predictor.config().allocs = it->second.allocs;
+      predictor.config().fec_on = it->second.fec_on;
+      predictor.config().random_range = it->second.random_range;
+      predictor.config().grants_held = it->second.grants_held;
+      it = pending_configs_.erase(it);
+    }
+    for (auto it = pending_releases_.begin(); it != pending_releases_.end() && *it <= sfc;) {
+      predictor.release_grants();
+      it = pending_releases_.erase(it);
+    }
+    for (auto it = pending_seeds_.begin(); it != pending_seeds_.end() && it->first <= sfc;) {
+      predictor.load_seed(it->second);
+      it = pending_seeds_.erase(it);
+    }
+    for (auto it = pops_after_.begin(); it != pops_after_.end() && it->first < sfc;) {
+      for (unsigned i = 0; i < it->second; ++i) predictor.ploam_pop();
+      it = pops_after_.erase(it);
+    }
+  }
+
+  // The map of the frame at the front of the PHY model's codewords, taken
+  // as its codewords arrive, so that each descriptor is predicted once the
+  // codeword that closes its burst is in, before the design can take it. A
+  // codeword's bytes and marks are fixed when it is pushed, and a later
+  // truncation only ends the frame after it.
+  void predict_head() {
+    const auto& codewords = phy.codewords();
+    if (codewords.empty()) return;
+    const PredictedCodeword& front = codewords.front();
+    if (front.cw_index != 0) return;
+    const uint64_t key = front.frame_seq << 8 | (front.segment & 0xFF);
+    if (key != head_frame_) {
+      if (head_open_) throw std::logic_error("onu: a new frame before the one whose map was taken ended");
+      head_frame_ = key;
+      head_taking_ = true;
+      head_partial_ = DeliveredFrame();
+      head_partial_.sfc = front.sfc;
+    }
+    if (!head_taking_) return;
+    const size_t before = head_partial_.uncorrectable.size();
+    for (size_t i = before; i < codewords.size(); ++i) {
+      const PredictedCodeword& codeword = codewords[i];
+      if (codeword.frame_seq != front.frame_seq || codeword.segment != front.segment || codeword.cw_index != i) break;
+      head_partial_.bytes.insert(head_partial_.bytes.end(), codeword.delivered.begin(), codeword.delivered.end());
+      head_partial_.uncorrectable.push_back(codeword.rs.uncorrectable);
+    }
+    if (head_partial_.uncorrectable.size() == before) return;
+    if (!head_open_) {
+      apply_pending(head_partial_.sfc);
+      if (!predictor.map_start(head_partial_, head_)) {
+        head_taking_ = false;
+        return;
+      }
+      head_open_ = true;
+      head_emitted_ = 0;
+    }
+    predictor.map_take(head_partial_, head_);
+    emit_grants(head_, head_emitted_);
+    if (!predictor.map_active()) head_taking_ = false;
+  }
+
+  // grants of a prediction from `emitted` on, to the scoreboard and the hook
+  void emit_grants(const FramePrediction& prediction, size_t& emitted) {
+    for (; emitted < prediction.grants.size(); ++emitted) {
+      grants.expect(prediction.grants[emitted]);
+      if (on_grant) on_grant(prediction.grants[emitted]);
+    }
+  }
+
   // frames the PHY model has finished, through the framing sublayer model
   void collect() {
     for (const DeliveredFrame& delivered : take_frames(phy.codewords())) {
-      for (auto it = pending_configs_.begin(); it != pending_configs_.end() && it->first <= delivered.sfc;) {
-        const std::vector<PortEntry> kept_ports = it->second.ports;
-        predictor.config().onu_id = it->second.onu_id;
-        predictor.config().onu_id_valid = it->second.onu_id_valid;
-        predictor.config().ports = kept_ports;
-        predictor.config().allocs = it->second.allocs;
-        predictor.config().fec_on = it->second.fec_on;
-        predictor.config().random_range = it->second.random_range;
-        predictor.config().grants_held = it->second.grants_held;
-        it = pending_configs_.erase(it);
+      FramePrediction prediction;
+      size_t emitted = 0;
+      if (head_open_) {
+        if (head_.sfc != delivered.sfc) throw std::logic_error("onu: frame finished is not the one whose map was taken");
+        prediction = std::move(head_);
+        emitted = head_emitted_;
+        head_open_ = false;
+        head_taking_ = false;
+        predictor.frame_rest(delivered, prediction);
+      } else {
+        head_taking_ = false;
+        apply_pending(delivered.sfc);
+        prediction = predictor.frame(delivered);
       }
-      for (auto it = pending_releases_.begin(); it != pending_releases_.end() && *it <= delivered.sfc;) {
-        predictor.release_grants();
-        it = pending_releases_.erase(it);
-      }
-      for (auto it = pending_seeds_.begin(); it != pending_seeds_.end() && it->first <= delivered.sfc;) {
-        predictor.load_seed(it->second);
-        it = pending_seeds_.erase(it);
-      }
-      for (auto it = pops_after_.begin(); it != pops_after_.end() && it->first < delivered.sfc;) {
-        for (unsigned i = 0; i < it->second; ++i) predictor.ploam_pop();
-        it = pops_after_.erase(it);
-      }
-      FramePrediction prediction = predictor.frame(delivered);
+      emit_grants(prediction, emitted);
       ++frames_predicted;
       stream.expect(prediction);
-      grants.expect(prediction);
       for (const PloamRx& message : prediction.ploams) {
         if (message.kept) expected_ploams_.push_back(message.window_words());
       }
@@ -499,6 +616,13 @@ class OnuBench {
     if (read_ploams_.size() > 64) h.fatal("onu: PLOAM messages read that the model never kept");
   }
 
+  size_t codewords_seen_ = 0;
+  uint64_t head_frame_ = kNoFrame;  // frame at the front of the codewords
+  bool head_taking_ = false;        // its map is still being taken
+  bool head_open_ = false;          // its map was started, its prediction is in head_
+  DeliveredFrame head_partial_;
+  FramePrediction head_;
+  size_t head_emitted_ = 0;
   std::deque<XgemStreamBeat> beats_;
   uint64_t packets_waiting_ = 0;
   std::map<uint64_t, OnuConfig> pending_configs_;

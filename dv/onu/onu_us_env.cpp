@@ -3,6 +3,11 @@
 #include <algorithm>
 #include <cinttypes>
 
+// TCONT_LOST_BYTES, from release 1.1 of the framing sublayer
+#ifndef HBL_XGTC_TCONT_LOST_BYTES_OFFSET
+#define HBL_XGTC_TCONT_LOST_BYTES_OFFSET(a) (0x480u + 4u * (a))
+#endif
+
 namespace onu {
 
 namespace {
@@ -20,89 +25,11 @@ uint64_t span_mask(int64_t base, unsigned width, int64_t lo, int64_t hi) {
 
 }  // namespace
 
-// bandwidth map rules
-
-void BwmapExpect::line_reset() {
-  state_ = 1;
-  tag_ = 0;
-  open_ = false;
-  for (Entry& entry : table_) entry = Entry();
-}
-
-int BwmapExpect::match(uint32_t alloc_id) const {
-  for (size_t i = 0; i < table_.size(); ++i) {
-    if (table_[i].valid && table_[i].alloc_id == alloc_id) return int(i);
-  }
-  return -1;
-}
-
-void BwmapExpect::map(uint64_t frame, uint64_t sfc, const std::vector<Allocation>& structures,
-                      std::deque<ExpectedBurst>& out) {
-  bool chained = false;
-  for (const Allocation& structure : structures) {
-    const int index = structure.flip != 0 ? -1 : match(structure.alloc_id);
-    if (index < 0) {
-      close(out);
-      chained = false;
-      continue;
-    }
-    UsAllocation allocation;
-    allocation.tcont = unsigned(index);
-    allocation.dbru = structure.dbru;
-    allocation.ploamu = structure.ploamu;
-    allocation.grant_size = structure.grant_size;
-    if (structure.start_time != kStartTimeChain) {
-      close(out);
-      open_ = true;
-      burst_ = ExpectedBurst();
-      burst_.frame = frame;
-      burst_.start_time = structure.start_time;
-      burst_.random_delay = table_[size_t(index)].random_delay;
-      UsGrant& grant = burst_.grant;
-      grant.start_ref = true;
-      grant.sfc_low = unsigned(sfc & 0xFF);
-      grant.profile = structure.profile;
-      grant.fec_on = (fec_ >> structure.profile) & 1;
-      grant.seed = (((sfc & kFieldMask) << 7) | (structure.start_time & 0x7F)) & kSeedMask;
-      burst_.allocations.push_back(allocation);
-      chained = true;
-    } else if (chained && open_) {
-      burst_.allocations.push_back(allocation);
-    } else {
-      chained = false;
-    }
-  }
-  close(out);
-}
-
-void BwmapExpect::close(std::deque<ExpectedBurst>& out) {
-  if (!open_) return;
-  open_ = false;
-  UsGrant& grant = burst_.grant;
-  uint32_t delay = 0;
-  if (burst_.random_delay) {
-    const uint32_t feedback = ((state_ >> 31) ^ (state_ >> 21) ^ (state_ >> 1) ^ state_) & 1;
-    state_ = (state_ << 1) | feedback;
-    const uint64_t r = state_ & 0xFFFF;
-    const uint32_t room = burst_.start_time >= frame_words_ - 1 ? 0 : frame_words_ - 1 - burst_.start_time;
-    const uint64_t bound = std::min(range_, room);
-    delay = uint32_t((r * (bound + 1)) >> 16);
-  }
-  grant.start = burst_.start_time + delay;
-  grant.tag = tag_++ & 0xFF;
-  uint64_t length = 2;
-  if (burst_.allocations.front().ploamu) length += 12;
-  for (const UsAllocation& allocation : burst_.allocations) length += allocation.grant_size;
-  grant.length = unsigned(std::min<uint64_t>(length, 65535));
-  out.push_back(burst_);
-}
-
 // environment
 
 OnuUsEnv::OnuUsEnv(OnuBench& onu_bench, const SduSourceOptions& source_options)
     : h(onu_bench.h),
       bench(onu_bench),
-      expect(onu_bench.h.xgspon()),
       source(source_options),
       scheduler_(UsTiming(UsBuild())) {
   build_.xgspon = h.xgspon();
@@ -121,18 +48,23 @@ OnuUsEnv::OnuUsEnv(OnuBench& onu_bench, const SduSourceOptions& source_options)
   max_allocs_ = HBL_FIELD_GET(value, HBL_XGTC_BUILD_MAX_ALLOCS);
   ploam_tx_depth_ = HBL_FIELD_GET(value, HBL_XGTC_BUILD_PLOAM_TX_DEPTH);
   if (alloc_ids_ == 0 || max_allocs_ == 0) h.fatal("onu_us: BUILD reads " + hex(value));
-  expect.table().assign(alloc_ids_, BwmapExpect::Entry());
+  lost_bursts_.assign(alloc_ids_, 0);
+  lost_bytes_.assign(alloc_ids_, 0);
 
+  // the bench's own line-output handler runs the descriptor scoreboard
+  // before this one
   inner_rx_ = h.rx_source;
   h.rx_source = [this](uint64_t cycle, uint64_t& data, bool& sd) { on_rx(cycle, data, sd); };
   h.us_source = [this](uint64_t cycle, LineInputs& in) { on_inputs(cycle, in); };
-  h.on_line_outputs = [this](const LineOutputs& out) { on_outputs(out); };
+  bench.on_outputs = [this](const LineOutputs& out) { on_outputs(out); };
+  bench.on_grant = [this](const BwmapGrant& grant) { take_grant(grant); };
 }
 
 OnuUsEnv::~OnuUsEnv() {
   h.rx_source = inner_rx_;
   h.us_source = nullptr;
-  h.on_line_outputs = nullptr;
+  bench.on_outputs = nullptr;
+  bench.on_grant = nullptr;
 }
 
 void OnuUsEnv::fail(const std::string& what) const {
@@ -141,6 +73,9 @@ void OnuUsEnv::fail(const std::string& what) const {
 
 // configuration
 
+// the frame from which a register written now applies
+uint64_t OnuUsEnv::next_sfc() const { return started_ ? bench.line_sfc() + 1 : 0; }
+
 void OnuUsEnv::set_alloc_entry(unsigned index, uint32_t alloc_id, bool random_delay, bool valid) {
   if (h.line_reset()) return;
   if (index >= alloc_ids_) h.fatal("onu_us: Alloc-ID entry " + std::to_string(index));
@@ -148,10 +83,12 @@ void OnuUsEnv::set_alloc_entry(unsigned index, uint32_t alloc_id, bool random_de
               HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_ALLOC_ID, alloc_id) |
                   HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_RANDOM_DELAY, random_delay) |
                   HBL_FIELD_SET(HBL_XGTC_ALLOC_ENTRY_VALID, valid));
-  BwmapExpect::Entry& entry = expect.table()[index];
+  OnuConfig wanted = bench.config;
+  AllocEntry& entry = wanted.allocs[index];
   entry.valid = valid;
   entry.alloc_id = alloc_id & HBL_XGTC_ALLOC_ENTRY_ALLOC_ID_MASK;
   entry.random_delay = random_delay;
+  bench.expect_config(wanted, next_sfc());
 }
 
 // both banks end up holding the profiles, as no grant is outstanding
@@ -174,19 +111,23 @@ void OnuUsEnv::set_profiles(const std::vector<UsProfile>& profiles) {
 
 void OnuUsEnv::set_fec(unsigned mask) {
   bench.write(xgtc_reg(HBL_XGTC_FEC_CTRL_OFFSET), mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK);
-  expect.set_fec(mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK);
+  OnuConfig wanted = bench.config;
+  wanted.fec_on = mask & HBL_XGTC_FEC_CTRL_FEC_ON_MASK;
+  bench.expect_config(wanted, next_sfc());
   fec_ = mask;
 }
 
 void OnuUsEnv::set_random_range(uint32_t range) {
   bench.write(xgtc_reg(HBL_XGTC_RANDOM_DELAY_OFFSET), range & HBL_XGTC_RANDOM_DELAY_RANGE_MASK);
-  expect.set_random_range(range);
+  OnuConfig wanted = bench.config;
+  wanted.random_range = range & HBL_XGTC_RANDOM_DELAY_RANGE_MASK;
+  bench.expect_config(wanted, next_sfc());
   random_range_ = range;
 }
 
 void OnuUsEnv::set_random_seed(uint32_t seed) {
   bench.write(xgtc_reg(HBL_XGTC_RANDOM_SEED_OFFSET), seed);
-  expect.set_random_seed(seed);
+  bench.expect_seed(seed, next_sfc());
   random_seed_ = seed;
 }
 
@@ -271,7 +212,6 @@ const TxFrame& OnuUsEnv::send_map(const std::vector<Allocation>& map) {
   spec.bwmap = map;
   const uint64_t index = bench.line.frames().size();
   const TxFrame& sent = bench.send(build_frame(spec));
-  maps_[index] = map;
   last_map_ = index;
   return sent;
 }
@@ -306,8 +246,8 @@ void OnuUsEnv::compute_arrivals() {
 }
 
 // With the confirm count of 1 the first frame after the start or a line
-// reset is the candidate and the ones after it are in sync. A map is
-// delivered only from a frame in sync.
+// reset is the candidate and the ones after it are in sync, which gives
+// the PHY's frame table.
 void OnuUsEnv::frame_arrived(size_t index) {
   Arrival& arrival = arrivals_[index];
   arrival.epoch = epoch_;
@@ -318,10 +258,38 @@ void OnuUsEnv::frame_arrived(size_t index) {
     return;
   }
   arrival.in_sync = true;
-  const auto map = maps_.find(index);
-  if (map == maps_.end()) return;
-  expect.map(index, arrival.sfc, map->second, expected_);
-  maps_.erase(map);
+}
+
+// a descriptor and its allocation list as the bench's model predicts them
+// from the map the PHY model delivered
+void OnuUsEnv::take_grant(const BwmapGrant& predicted) {
+  if (h.line_reset()) return;
+  size_t frame = arrivals_.size();
+  for (size_t i = arrivals_.size(); i-- > 0;) {
+    if (arrivals_[i].sfc == predicted.sfc) {
+      frame = i;
+      break;
+    }
+  }
+  if (frame == arrivals_.size()) {
+    fail("descriptor predicted for SFC " + std::to_string(predicted.sfc) + ", a frame that has not arrived");
+    return;
+  }
+  ExpectedBurst burst;
+  UsGrant& grant = burst.grant;
+  grant.tag = next_tag_++ & 0xFF;
+  grant.sfc_low = predicted.sfc_low;
+  grant.start = predicted.start;
+  grant.start_ref = predicted.start_ref;
+  grant.length = predicted.length;
+  grant.profile = predicted.profile;
+  grant.fec_on = predicted.fec_on;
+  grant.seed = predicted.seed;
+  burst.allocations = predicted.allocations;
+  burst.frame = frame;
+  burst.random_delay = predicted.random_delay;
+  burst.start_time = predicted.start - predicted.delay;
+  expected_.push_back(burst);
 }
 
 void OnuUsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
@@ -380,6 +348,7 @@ void OnuUsEnv::take_descriptor(const LineOutputs& out) {
   if (!(link.grant_valid && link.grant_ready)) return;
   const UsGrant seen = UsGrant::unpack(link.grant);
   ++stats_.descriptors;
+  if (expected_.empty()) bench.predict_now();
   if (expected_.empty()) {
     fail("descriptor " + seen.text() + " taken at edge " + std::to_string(out.cycle) + " with none expected");
     return;
@@ -692,7 +661,22 @@ void OnuUsEnv::finalize(Burst& burst) {
 
   // the line bits against the burst built from the packet taken
   const UsPayloadResult payload = us_evaluate_payload(scheduler_.timing(), plan, burst.packet);
-  if (burst.at_loss && burst.outcome == UsStatus::kAbandoned) {
+  const bool abandoned_at_loss = burst.at_loss && burst.outcome == UsStatus::kAbandoned;
+  const UsStatus ended = abandoned_at_loss ? UsStatus::kAbandoned : payload.outcome;
+  if (ended == UsStatus::kUnderrun || ended == UsStatus::kAbandoned) {
+    std::vector<bool> counted(alloc_ids_, false);
+    for (size_t k = 0; k < allocations.size(); ++k) {
+      const unsigned tcont = allocations[k].tcont;
+      if (tcont >= alloc_ids_) continue;
+      if (!counted[tcont]) ++lost_bursts_[tcont];
+      counted[tcont] = true;
+      if (predicted && k < prediction.sdu_bytes.size()) {
+        lost_bytes_[tcont] += prediction.sdu_bytes[k];
+        stats_.lost_bytes += prediction.sdu_bytes[k];
+      }
+    }
+  }
+  if (abandoned_at_loss) {
     ++stats_.abandoned;
     lost(burst);
     return;
@@ -790,7 +774,34 @@ void OnuUsEnv::on_outputs(const LineOutputs& out) {
   retire();
 }
 
+// TCONT_LOST and TCONT_LOST_BYTES through a snapshot, against the bursts
+// that ended UNDERRUN or ABANDONED since the line reset
+void OnuUsEnv::check_lost() {
+  bench.write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
+  for (unsigned a = 0; a < alloc_ids_; ++a) {
+    const uint32_t bursts = bench.read(xgtc_reg(HBL_XGTC_TCONT_LOST_OFFSET(a)));
+    if (bursts != uint32_t(lost_bursts_[a])) {
+      fail("TCONT_LOST" + std::to_string(a) + " reads " + std::to_string(bursts) + ", model " +
+           std::to_string(uint32_t(lost_bursts_[a])));
+    }
+    const uint32_t bytes = bench.read(xgtc_reg(HBL_XGTC_TCONT_LOST_BYTES_OFFSET(a)));
+    if (bytes != uint32_t(lost_bytes_[a])) {
+      fail("TCONT_LOST_BYTES" + std::to_string(a) + " reads " + std::to_string(bytes) + ", model " +
+           std::to_string(uint32_t(lost_bytes_[a])));
+    }
+  }
+}
+
 void OnuUsEnv::finish() {
+  // the descriptor scoreboard and the drops that the model cannot place
+  bench.predict_now();
+  bench.grants.finish(0);
+  for (const std::string& error : bench.grants.errors()) fail(error);
+  if (bench.predictor.bwmap_stats().ambiguous_drops) {
+    fail("the stimulus let " + std::to_string(bench.predictor.bwmap_stats().ambiguous_drops) +
+         " bursts of one map be dropped while the PHY takes grants");
+  }
+
   if (!expected_.empty()) {
     fail(std::to_string(expected_.size()) + " expected descriptors never offered, first " +
          expected_.front().grant.text());
@@ -840,6 +851,7 @@ void OnuUsEnv::finish() {
       }
     }
   }
+  check_lost();
 }
 
 // loss of signal
@@ -884,7 +896,9 @@ uint64_t OnuUsEnv::frame_position() const {
 }
 
 void OnuUsEnv::line_reset(unsigned cycles) {
+  const OnuConfig written = bench.config;
   h.set_line_reset(true);
+  bench.line_reset_models();
   source.line_reset();
   olt.drop_partial();
   lost_any_ = true;
@@ -896,14 +910,15 @@ void OnuUsEnv::line_reset(unsigned cycles) {
   ploam_fifo_.clear();
   scheduler_.reset();
   last_verdict_edge_ = -1;
+  next_tag_ = 0;
+  lost_bursts_.assign(alloc_ids_, 0);
+  lost_bytes_.assign(alloc_ids_, 0);
   ++epoch_;
   candidate_ = true;
   h.run_line_cycles(cycles);
   h.set_line_reset(false);
 
   // line-domain registers are back at reset
-  const std::vector<BwmapExpect::Entry> entries = expect.table();
-  expect.line_reset();
   config_ = UsConfig();
   config_.profile_count = build_.profiles;
   response_.clear(HBL_RESPONSE_TIME_RESET);
@@ -912,15 +927,11 @@ void OnuUsEnv::line_reset(unsigned cycles) {
   ploam_default_ = PloamMessage{};
   h.run_line_cycles(16);
   h.run_pclk_cycles(16);
-  for (unsigned i = 0; i < entries.size(); ++i) {
-    if (entries[i].valid) set_alloc_entry(i, entries[i].alloc_id, entries[i].random_delay);
-  }
+  bench.configure(written, next_sfc());
   write_config();
 }
 
 void OnuUsEnv::write_config() {
-  bench.write(xgtc_reg(HBL_XGTC_ONU_ID_OFFSET), HBL_FIELD_SET(HBL_XGTC_ONU_ID_ONU_ID, bench.config.onu_id) |
-                                                    HBL_FIELD_SET(HBL_XGTC_ONU_ID_VALID, bench.config.onu_id_valid));
   if (profiles_set_) set_profiles(profiles_);
   if (profile_count_written_ != 0) set_profile_count(profile_count_written_);
   set_fec(fec_);
@@ -943,11 +954,12 @@ void OnuUsEnv::report(const std::string& what) const {
               " through the OLT receiver; %" PRIu64 " allocations, %" PRIu64 " DBRu, %" PRIu64 " SDU requests, %" PRIu64
               " SDUs rebuilt; PLOAMu %" PRIu64 " from the FIFO, %" PRIu64 " default; %" PRIu64
               " preambles before their frame start; %" PRIu64 " budget cuts; %" PRIu64 " FLUSHED, %" PRIu64
-              " rejected after a loss, %" PRIu64 " bursts cut by a line reset\n",
+              " rejected after a loss, %" PRIu64 " bursts cut by a line reset; %" PRIu64 " SDU bytes lost\n",
               what.c_str(), s.descriptors, s.issued, s.rejected, s.sent, s.underrun, s.abandoned, s.bursts_checked,
               s.bursts_exact, s.bursts_received, s.allocations, s.dbrus, s.requests, s.sdus, s.ploams_fifo,
               s.ploams_default, s.start_ref_before_frame, s.budget_cuts, s.flushed, s.stale_rejected,
-              s.bursts_lost);
+              s.bursts_lost, s.lost_bytes);
+  std::printf("%s: %" PRIu64 " descriptors checked by the bench's scoreboard\n", what.c_str(), bench.grants.checked());
 }
 
 UsProfile onu_profile(Harness& h, unsigned repeats) {

@@ -26,43 +26,6 @@ struct ExpectedBurst {
   uint32_t start_time = 0;  // as received
 };
 
-// The bandwidth map rules over maps of clean structures: Alloc-ID lookup,
-// bursts and chains, the descriptor fields and the random delay. Drops for a
-// full queue or descriptor FIFO are not modelled, so stimulus keeps clear
-// of them.
-class BwmapExpect {
- public:
-  struct Entry {
-    bool valid = false;
-    uint32_t alloc_id = 0;
-    bool random_delay = false;
-  };
-
-  explicit BwmapExpect(bool xgspon) : frame_words_(us_frame_words(xgspon)) {}
-  std::vector<Entry>& table() { return table_; }
-  void set_fec(unsigned mask) { fec_ = mask; }
-  void set_random_range(uint32_t range) { range_ = range & 0xFFFF; }
-  void set_random_seed(uint32_t seed) { state_ = seed; }
-  void line_reset();
-
-  // the bursts of one map, appended in order
-  void map(uint64_t frame, uint64_t sfc, const std::vector<Allocation>& structures, std::deque<ExpectedBurst>& out);
-  // index of the matching entry, or -1
-  int match(uint32_t alloc_id) const;
-
- private:
-  void close(std::deque<ExpectedBurst>& out);
-
-  uint32_t frame_words_;
-  std::vector<Entry> table_;
-  unsigned fec_ = 0;
-  uint32_t range_ = 0;
-  uint32_t state_ = 1;
-  unsigned tag_ = 0;
-  bool open_ = false;
-  ExpectedBurst burst_;
-};
-
 struct OnuUsStats {
   uint64_t descriptors = 0;
   uint64_t issued = 0;
@@ -84,10 +47,11 @@ struct OnuUsStats {
   uint64_t bursts_lost = 0;  // unfinished at a line reset
   uint64_t flushed = 0;
   uint64_t stale_rejected = 0;  // BAD_FRAME or other rejection after a loss
+  uint64_t lost_bytes = 0;  // SDU bytes of bursts that ended UNDERRUN or ABANDONED
 };
 
-// Upstream checks of hbl_onu: descriptors against the bandwidth map rules,
-// verdicts and burst timing against the PHY model, SDU requests against the
+// Upstream checks of hbl_onu: descriptors and allocation lists against the
+// bench's framing sublayer model, verdicts and burst timing against the PHY model, SDU requests against the
 // issued allocations, every packet against the packet predictor, the line
 // bits against the burst the PHY model builds from the packet, and every
 // sent burst through the OLT receiver.
@@ -98,7 +62,6 @@ class OnuUsEnv {
 
   Harness& h;
   OnuBench& bench;
-  BwmapExpect expect;
   SduSource source;
   OltReceiver olt;
 
@@ -210,6 +173,9 @@ class OnuUsEnv {
   void on_rx(uint64_t cycle, uint64_t& data, bool& sd);
   void on_inputs(uint64_t cycle, LineInputs& in);
   void on_outputs(const LineOutputs& out);
+  void take_grant(const BwmapGrant& predicted);
+  uint64_t next_sfc() const;
+  void check_lost();
   void compute_arrivals();
   void frame_arrived(size_t index);
   void write_config();
@@ -241,7 +207,6 @@ class OnuUsEnv {
   int64_t start_cycle_ = -1;
   std::vector<Arrival> arrivals_;
   size_t arrived_ = 0;
-  std::map<size_t, std::vector<Allocation>> maps_;
   uint64_t epoch_ = 0;  // line resets so far
   bool candidate_ = true;  // the next frame seen is the sync candidate
   bool lost_any_ = false;
@@ -266,6 +231,7 @@ class OnuUsEnv {
   bool config_enable_ = false;
 
   size_t last_map_ = 0;  // line frame of the last map
+  unsigned next_tag_ = 0;  // descriptors predicted since the line reset
   std::deque<ExpectedBurst> expected_;
   std::deque<Pending> pending_;
   int64_t last_verdict_edge_ = -1;
@@ -280,6 +246,10 @@ class OnuUsEnv {
   // answers that reached the OLT in a sent burst, by request sequence
   std::vector<bool> sent_answers_;
   void lost(const Burst& burst);
+
+  // TCONT_LOST and TCONT_LOST_BYTES since the line reset, per T-CONT
+  std::vector<uint64_t> lost_bursts_;
+  std::vector<uint64_t> lost_bytes_;
 
   OnuUsStats stats_;
   mutable unsigned faults_ = 0;

@@ -84,7 +84,6 @@ HBL_TEST(onu_resets) {
   options.alloc_ids = alloc_ids;
   options.header_flip_rate = 0;
   options.max_frames = 80;
-  std::vector<uint8_t> last_bytes;
   auto traffic = [&](bool payload) {
     XgtcFrameSpec spec = random_frame(rng, options);
     if (!payload) spec.xgem.clear();
@@ -104,7 +103,6 @@ HBL_TEST(onu_resets) {
     }
     bench.fit_bwmap(spec.bwmap);
     const XgtcFrame frame = build_frame(spec);
-    last_bytes = frame.bytes;
     bench.send(frame);
     return bench.line.frames().size() - 1;
   };
@@ -114,7 +112,6 @@ HBL_TEST(onu_resets) {
   std::vector<size_t> before;
   for (unsigned k = 0; k < 3; ++k) before.push_back(traffic(true));
   const size_t cut = traffic(false);
-  const std::vector<uint8_t> cut_bytes = last_bytes;
   for (unsigned k = 0; k < 4; ++k) traffic(true);
   bench.send_quiet();
   bench.start();
@@ -145,31 +142,18 @@ HBL_TEST(onu_resets) {
   }
 
   // line reset in the payload of the frame with no XGEM frame, once its map
-  // and PLOAM messages have been taken; its descriptors are those of a clean
-  // delivery, and nothing else of it survives
+  // and PLOAM messages have been taken; its descriptors are predicted from
+  // the map, and nothing else of it survives
   bench.run_to_middle(frames[before[2]]);
   bench.drain_ploams();
   bench.run_to_middle(frames[cut]);
-  bench.grants.expect(bench.predictor.frame(clean_delivery(cut_bytes, frames[cut].spec.sfc)));
+  bench.predict_now();
   const uint64_t taken_before = bench.grants.taken();
   const uint64_t delayed_before = bench.predictor.bwmap_stats().delayed;
 
   h.set_line_reset(true);
-  bench.serdes.line_reset();
-  bench.phy = Predictor(h.width());
-  bench.phy.set_keep_codewords(true);
-  bench.phy.set_sync_config(SyncConfig());
-  bench.predictor.line_reset();
-  bench.grants.line_reset();
-  OnuConfig cleared = bench.config;
-  cleared.onu_id = 0;
-  cleared.onu_id_valid = false;
-  for (PortEntry& entry : cleared.ports) entry = PortEntry();
-  for (AllocEntry& entry : cleared.allocs) entry = AllocEntry();
-  cleared.fec_on = 0;
-  cleared.random_range = 0;
-  cleared.grants_held = false;
-  bench.config = cleared;
+  bench.line_reset_models();
+  const OnuConfig cleared = bench.config;
   h.run_line_cycles(1 + h.random_below(60));
   h.set_line_reset(false);
 
