@@ -26,16 +26,33 @@ std::vector<uint32_t> distinct(Harness& h, unsigned count, uint32_t bound, std::
   return values;
 }
 
+// both blocks' ID registers: their block identifiers, release 1.1.0, and
+// the values of the register headers
+void check_ids(OnuBench& bench) {
+  Harness& h = bench.h;
+  const uint32_t phy = bench.read(HBL_ID_OFFSET);
+  if (phy != 0x48420110u) h.fail("onu: the PHY's ID reads " + hex(phy) + ", expected block 0x4842 release 1.1.0");
+  if (phy != HBL_ID_VALUE) h.fail("onu: the PHY's ID reads " + hex(phy) + ", the header gives " + hex(HBL_ID_VALUE));
+  const uint32_t xgtc = bench.read(xgtc_reg(HBL_XGTC_ID_OFFSET));
+  if (xgtc != 0x48580110u) {
+    h.fail("onu: the framing sublayer's ID reads " + hex(xgtc) + ", expected block 0x4858 release 1.1.0");
+  }
+  if (xgtc != HBL_XGTC_ID_VALUE) {
+    h.fail("onu: the framing sublayer's ID reads " + hex(xgtc) + ", the header gives " + hex(HBL_XGTC_ID_VALUE));
+  }
+}
+
 }  // namespace
 
-// Table and register writes in the payload of a frame under traffic, each
-// taking effect from the next frame: Alloc-ID entries added, removed and
-// given random_delay, Port-ID entries added, removed and moved to OMCI while
-// the frame carries only ports whose entries stay, the ONU-ID changed,
-// unassigned and assigned again, and the FEC flags, the random-delay range
-// and the seed changed.
+// The ID registers of both blocks, then table and register writes in the
+// payload of a frame under traffic, each taking effect from the next frame:
+// Alloc-ID entries added, removed and given random_delay, Port-ID entries
+// added, removed and moved to OMCI while the frame carries only ports whose
+// entries stay, the ONU-ID changed, unassigned and assigned again, and the
+// FEC flags, the random-delay range and the seed changed.
 HBL_TEST(onu_tables) {
   OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
+  check_ids(bench);
   std::mt19937_64 rng(h.random());
   std::set<uint32_t> used_ports{kPortIdle};
   std::set<uint32_t> used_allocs{0x3FFF};

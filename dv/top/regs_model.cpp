@@ -34,7 +34,7 @@ const std::vector<RegInfo>& register_map() {
     using D = Domain;
     using P = Prediction;
     std::vector<RegInfo> list = {
-        {kId, "ID", A::kReadOnly, D::kApb, HBL_ID_VALUE, 0, P::kExact},
+        {kId, "ID", A::kReadOnly, D::kApb, kIdValue, 0, P::kExact},
         {kBuild, "BUILD", A::kReadOnly, D::kApb, kBuildValue, 0, P::kExact},
         {kCdcStatus, "CDC_STATUS", A::kReadW1c, D::kApb, 0, kCdcTimeout | kCdcStopped, P::kExact},
         {kSyncCtrl, "SYNC_CTRL", A::kReadWrite, D::kLine, HBL_SYNC_CTRL_RESET, kSyncCtrlFields, P::kExact},

@@ -12,6 +12,9 @@
 
 namespace regs {
 
+// ID: block 0x4842, release 1.1.0
+constexpr uint32_t kIdValue = 0x48420110u;
+
 // offsets
 constexpr uint32_t kId = HBL_ID_OFFSET;
 constexpr uint32_t kBuild = HBL_BUILD_OFFSET;
