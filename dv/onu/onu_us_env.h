@@ -4,7 +4,6 @@
 #include <array>
 #include <cstdint>
 #include <deque>
-#include <map>
 #include <string>
 #include <vector>
 
@@ -51,10 +50,11 @@ struct OnuUsStats {
 };
 
 // Upstream checks of hbl_onu: descriptors and allocation lists against the
-// bench's framing sublayer model, verdicts and burst timing against the PHY model, SDU requests against the
-// issued allocations, every packet against the packet predictor, the line
-// bits against the burst the PHY model builds from the packet, and every
-// sent burst through the OLT receiver.
+// bench's framing sublayer model, verdicts and burst timing against the PHY
+// model, SDU requests against the issued allocations, every packet against
+// the packet predictor, the line bits against the burst the PHY model builds
+// from the packet, every sent burst through the OLT receiver, and the lost
+// burst and byte counts of each T-CONT at the end.
 class OnuUsEnv {
  public:
   OnuUsEnv(OnuBench& bench, const SduSourceOptions& source_options);
@@ -96,7 +96,7 @@ class OnuUsEnv {
   unsigned upstream_bits_per_cycle() const { return build_.width / build_.ratio(); }
 
   // a frame with the given map and idle XGEM fill; its bursts are predicted
-  // when its PSync arrives, from the state of the tables then
+  // by the bench's model as the PHY model delivers the map
   const TxFrame& send_map(const std::vector<Allocation>& map);
   void start();
   // runs until every frame is on the line and every burst has ended
