@@ -1091,7 +1091,7 @@ Register map
 ~~~~~~~~~~~~
 
 ``ID`` holds a fixed block identifier and the release number of the block
-(1.0.1), and ``BUILD`` holds the configuration the block was built with.
+(1.1.0), and ``BUILD`` holds the configuration the block was built with.
 Software reads both before it programs anything else, because the release
 number changes whenever the register map or the behaviour at the ports does.
 
@@ -1107,7 +1107,7 @@ number changes whenever the register map or the behaviour at the ports does.
      - ``ID``
      - RO
      - APB
-     - 0x48420101
+     - 0x48420110
    * - 0x004
      - ``BUILD``
      - RO
@@ -1346,11 +1346,11 @@ Unused bits read 0 and are ignored on write.
    * - ``ID``
      - 3:0
      - ``patch``
-     - release patch number, 1
+     - release patch number, 0
    * - ``ID``
      - 7:4
      - ``minor``
-     - release minor number, 0
+     - release minor number, 1
    * - ``ID``
      - 15:8
      - ``major``
@@ -2941,7 +2941,20 @@ Events
 
 A burst that ends UNDERRUN or ABANDONED also counts once in ``TCONT_LOST``\ a
 for every T-CONT a that has an allocation in it, however many. Its packet has
-been built by then, so the bytes that the source gave for it are lost.
+been built by then, so the bytes that the source gave for it are lost. For
+every allocation of T-CONT a in such a burst, ``TCONT_LOST_BYTES``\ a adds
+the PLI of every XGEM frame other than an idle frame that the framer put into
+that allocation. These are the SDU bytes the OLT would have received, without
+headers or padding. A fragment cut at its budget counts the PLI written in its
+header. A burst that ends SENT, and a grant rejected or flushed before its
+verdict, adds nothing. The total is added a few cycles after the outcome,
+one allocation every second cycle.
+
+The framer keeps the byte total of every allocation it has built until its
+burst's outcome, for as many allocations as the allocation queue holds,
+rounded up to a power of two (512 in the shipped builds). When that many are
+waiting for their outcomes, the next allocation waits to close until an
+outcome frees a place.
 
 Errors and mode changes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2980,8 +2993,9 @@ Errors and mode changes
        the start reference places it.
    * - burst abandoned or underrun after its packet was fetched
      - Counted in BURSTS_UNDERRUN or BURSTS_ABANDONED, and in
-       ``TCONT_LOST``\ a for each of its T-CONTs. BURST_UNDERRUN or
-       BURST_ABANDONED is raised.
+       ``TCONT_LOST``\ a for each of its T-CONTs. The SDU bytes of each of
+       its allocations are added to ``TCONT_LOST_BYTES``\ a of the
+       allocation's T-CONT. BURST_UNDERRUN or BURST_ABANDONED is raised.
    * - line reset
      - The line logic of both blocks restarts. The allocation queue and open
        bursts are cleared, and the SDU requests and answers in flight are
@@ -3005,8 +3019,8 @@ below are within the framing sublayer's window, which ``hbl_onu`` places at
 0x1000.
 
 ``ID`` reads the block identifier 0x4858 and the release number of the
-framing sublayer, 0.1.0 until its first release. ``BUILD`` reads the
-framing sublayer's fields of the configuration.
+framing sublayer, 1.1.0, the release of ``hbl_onu`` that first carries it.
+``BUILD`` reads the framing sublayer's fields of the configuration.
 
 .. list-table::
    :header-rows: 1
@@ -3020,7 +3034,7 @@ framing sublayer's fields of the configuration.
      - ``ID``
      - RO
      - APB
-     - 0x48580010
+     - 0x48580110
    * - 0x004
      - ``BUILD``
      - RO
@@ -3121,6 +3135,11 @@ framing sublayer's fields of the configuration.
      - RW
      - line
      - 0
+   * - 0x480 + 4a, a below ``alloc_ids``
+     - ``TCONT_LOST_BYTES``\ a
+     - RO
+     - line
+     - 0
    * - 0x800 + 4p, p below ``xgem_ports``
      - ``PORT_ENTRY``\ p
      - RW
@@ -3148,7 +3167,7 @@ register is ignored without error, and a write-only register reads 0.
    * - ``ID``
      - 15:8
      - ``major``
-     - release major number, 0
+     - release major number, 1
    * - ``ID``
      - 31:16
      - ``block``
@@ -3432,8 +3451,9 @@ started and none that occurred after the write completed.
      - PLOAMu messages sent as the default message
 
 ``TCONT_LOST``\ a counts the bursts with an allocation of T-CONT a that ended
-UNDERRUN or ABANDONED. It is 32 bits, wraps, and is copied by the same
-snapshot as the counters above.
+UNDERRUN or ABANDONED. ``TCONT_LOST_BYTES``\ a counts the SDU bytes that
+those bursts carried for T-CONT a, as given under Events. Both are 32 bits,
+wrap, and are copied by the same snapshot as the counters above.
 
 Framing sublayer interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
