@@ -3,11 +3,6 @@
 #include <algorithm>
 #include <cinttypes>
 
-// TCONT_LOST_BYTES, from release 1.1 of the framing sublayer
-#ifndef HBL_XGTC_TCONT_LOST_BYTES_OFFSET
-#define HBL_XGTC_TCONT_LOST_BYTES_OFFSET(a) (0x480u + 4u * (a))
-#endif
-
 namespace onu {
 
 namespace {
