@@ -769,10 +769,23 @@ void OnuUsEnv::on_outputs(const LineOutputs& out) {
   retire();
 }
 
-// TCONT_LOST and TCONT_LOST_BYTES through a snapshot, against the bursts
-// that ended UNDERRUN or ABANDONED since the line reset
+// Through a snapshot: the bandwidth map counters against the bench's model,
+// whose maps have all been taken by now, and TCONT_LOST and
+// TCONT_LOST_BYTES against the bursts that ended UNDERRUN or ABANDONED since
+// the line reset.
 void OnuUsEnv::check_lost() {
   bench.write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
+  const std::array<uint64_t, 21> model = counter_registers(bench.predictor.totals());
+  static const char* const names[] = {"ALLOC_CORRECTED", "ALLOC_FAILS", "ALLOC_MATCHED", "CHAIN_ORPHANS",
+                                      "FWI", "BURSTS_DROPPED", "ALLOCS_DROPPED"};
+  for (unsigned i = 0; i < 7; ++i) {
+    const uint32_t offset = HBL_XGTC_ALLOC_CORRECTED_OFFSET + 4 * i;
+    const uint32_t value = bench.read(xgtc_reg(offset));
+    const uint64_t want = model[(offset - HBL_XGTC_FRAMES_ACCEPTED_OFFSET) / 4];
+    if (value != uint32_t(want)) {
+      fail(std::string("counter ") + names[i] + " reads " + std::to_string(value) + ", model " + std::to_string(want));
+    }
+  }
   for (unsigned a = 0; a < alloc_ids_; ++a) {
     const uint32_t bursts = bench.read(xgtc_reg(HBL_XGTC_TCONT_LOST_OFFSET(a)));
     if (bursts != uint32_t(lost_bursts_[a])) {

@@ -70,10 +70,12 @@ void expect_at_least(Harness& h, const std::string& what, uint64_t seen, uint64_
 // Random bandwidth maps: bursts of one to many chained allocations, DBRu
 // and PLOAMu flags, T-CONTs of several SDU sizes and an empty one, other
 // ONUs' structures between and inside chains, and bursts close enough to
-// be rejected. Every descriptor, verdict, SDU request, packet and burst bit
-// is checked, and every SDU is rebuilt by the OLT receiver.
+// be rejected, and with +flips=1 bit errors in some structures. Every
+// descriptor, verdict, SDU request, packet and burst bit is checked, and
+// every SDU is rebuilt by the OLT receiver.
 HBL_TEST(onu_us_random) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 200));
+  const bool flips = h.plusarg("flips", 0) != 0;
   // the builds with few grants take fewer bursts a frame, as the model
   // keeps clear of a full descriptor FIFO
   const unsigned most = unsigned(h.plusarg("bursts", 8));
@@ -156,6 +158,13 @@ HBL_TEST(onu_us_random) {
       const uint32_t gap = h.random_below(30) == 0 ? uint32_t(h.random_below(8)) : 24 + uint32_t(h.random_below(1500));
       cursor += words + parity + gap;
     }
+    // one structure in eight with bit errors: one or two, which the HEC
+    // corrects, or three, which drop it and the chained ones after it
+    for (Allocation& allocation : map) {
+      if (!flips || h.random_below(8) != 0) continue;
+      const unsigned count = 1 + unsigned(h.random_below(5)) / 2;
+      while (unsigned(__builtin_popcountll(allocation.flip)) < count) allocation.flip |= uint64_t(1) << h.random_below(64);
+    }
     env.send_map(map);
   }
 
@@ -168,6 +177,12 @@ HBL_TEST(onu_us_random) {
   expect_at_least(h, "issued bursts", stats.issued, least);
   expect_at_least(h, "sent bursts", stats.sent, least);
   expect_at_least(h, "DBRu", stats.dbrus, least);
+  if (flips) {
+    const EventCounts& totals = bench.predictor.totals();
+    std::printf("onu_us_random: %s\n", totals.describe().c_str());
+    expect_at_least(h, "corrected structures", totals.alloc_corrected, frame_count / 4);
+    expect_at_least(h, "uncorrectable structures", totals.alloc_fail, frame_count / 20);
+  }
   if (frame_count >= 100) {
     expect_at_least(h, "rejected bursts", stats.rejected, 1);
     expect_at_least(h, "PLOAMu from the FIFO", stats.ploams_fifo, 1);
