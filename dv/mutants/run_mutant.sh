@@ -136,15 +136,15 @@ with_fallback() {
   fi
 }
 
-# copy of the sources
+# copy of the sources, with the register headers that the harness includes
 rm -rf "$root"
 mkdir -p "$tree"
-cp -r "$repo/rtl" "$repo/dv" "$repo/tools" "$tree/"
+cp -r "$repo/rtl" "$repo/dv" "$repo/tools" "$repo/sw" "$tree/"
 with_fallback "$tree/dv/tests.list"
 
 # the test must pass on the copy without the fault, once per test and sources
 source_hash() {
-  (cd "$1" && find rtl dv tools -path dv/mutants -prune -o -type f -print | LC_ALL=C sort |
+  (cd "$1" && find rtl dv tools sw -path dv/mutants -prune -o -type f -print | LC_ALL=C sort |
     xargs cat | sha256sum)
 }
 sources=$(source_hash "$tree")
@@ -275,6 +275,20 @@ if [[ $verdict == PASS ]]; then
   record survived "($where)"
 elif grep -q 'timed out' "$run_result"; then
   record survived "($where, $reason, a time-out is no kill)"
+elif [[ ${entry[1]:-} == top && $runner != verilator ]]; then
+  # A harness test builds its harness with the simulator's front end before
+  # the run, so a failed test on a built harness is a kill, and a harness
+  # that the simulator refused is no build.
+  harness=$tree/build/top/${entry[2]:-}_$runner
+  refused=$(grep -m1 -E "(rror|refused).*$file:|$file:.*(rror|refused)" "$harness/build.log" 2> /dev/null |
+    cut -c1-120)
+  if [[ -x $harness/Vtb_top ]]; then
+    record killed "($where, $reason)"
+  elif [[ -n $refused ]]; then
+    record no-build "($where, $refused)"
+  else
+    record error "($where, $reason)"
+  fi
 elif [[ $runner != verilator ]]; then
   # the testbench ran and failed, or the simulator refused the copy
   message=$(sed -n 2p "$work/outcome" 2> /dev/null)
