@@ -3,14 +3,15 @@
 
 usage: scripts/draw_mutants.py UNIT.. [--seed N]
        scripts/draw_mutants.py --batch N [--exclude FILE].. [--add FILE=UNIT:TEST,..]..
-                               [--class control|data] [--seed N]
+                               [--only FILE].. [--class control|data] [--seed N]
        scripts/draw_mutants.py --remove ID "no build"|"line gone"
 
 A draw tops a unit up to its share, so once the share is drawn it adds rows
 only in place of removed ones. A batch adds N rows across the files of every
 unit, each row going to the file with the fewest live rows, so files without
-rows are drawn first. Existing rows are never rewritten, except that --remove
-marks one as removed.
+rows are drawn first. With --only a batch is drawn across the named files
+alone. Existing rows are never rewritten, except that --remove marks one as
+removed.
 """
 
 import argparse
@@ -510,7 +511,7 @@ def mutant_row(entry, unit, klass, number, seed):
     }
 
 
-def batch_files(units, excluded, added):
+def batch_files(units, excluded, added, only=()):
     """Every file of the units with its unit, tests, blocks and control words."""
     files = {}
     for unit, spec in units.items():
@@ -526,15 +527,20 @@ def batch_files(units, excluded, added):
         if path not in files:
             sys.exit(f"--exclude {path}: not a file of any unit")
         del files[path]
+    for path in only:
+        if path not in files:
+            sys.exit(f"--only {path}: not a file of any unit")
+    if only:
+        files = {path: files[path] for path in files if path in only}
     return files
 
 
-def draw_batch(size, seed, table, excluded, added, only_class=None):
+def draw_batch(size, seed, table, excluded, added, only_class=None, only_files=()):
     units = load_units()
     existing = read_table(table)
     taken = {(row["file"], row["old"]) for row in existing}
     next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
-    files = batch_files(units, excluded, added)
+    files = batch_files(units, excluded, added, only_files)
 
     # untaken lines of each file, per class, in shuf order
     lines = {}
@@ -617,6 +623,8 @@ def main():
     parser.add_argument("--batch", type=int, metavar="N")
     parser.add_argument("--exclude", action="append", default=[], metavar="FILE")
     parser.add_argument("--add", action="append", default=[], metavar="FILE=UNIT:TEST,..")
+    parser.add_argument("--only", action="append", default=[], metavar="FILE",
+                        help="draw the batch across these files alone")
     parser.add_argument("--class", dest="only_class", choices=("control", "data"),
                         help="draw the batch in one class, as when replacing a removed row")
     arguments = parser.parse_args()
@@ -639,7 +647,7 @@ def main():
             listed = {line.split()[0] for line in handle if line.strip() and line[0] != "#"}
     if arguments.batch is not None:
         drawn = draw_batch(arguments.batch, arguments.seed, arguments.table, arguments.exclude,
-                           arguments.add, arguments.only_class)
+                           arguments.add, arguments.only_class, arguments.only)
     else:
         drawn = [row for unit in arguments.units
                  for row in draw(unit, arguments.seed, arguments.table)]
