@@ -174,6 +174,9 @@ module hbl_xgtc #(
   hbl_bwmap_event_t bwmap_events;
   hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t us_events;
   logic [Cfg.alloc_ids-1:0] lost_tconts;
+  logic lost_bytes_valid;
+  logic [TCONT_BITS-1:0] lost_bytes_tcont;
+  logic [BUDGET_BITS-1:0] lost_bytes;
   logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count;
 
   hbl_xgtc_regs #(
@@ -210,6 +213,9 @@ module hbl_xgtc #(
       .xgem_rx_events  (xgem_rx_events),
       .us_events       (us_events),
       .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes),
       .fec_on          (fec_on),
       .random_range    (random_range),
       .random_seed     (random_seed),
@@ -226,8 +232,6 @@ module hbl_xgtc #(
   localparam int unsigned QUEUE_DEPTH = Cfg.max_allocs * (Cfg.max_eqd_frames + 2);
   localparam int unsigned QUEUE_COUNT_BITS = $clog2(QUEUE_DEPTH + 1);
 
-  grant_req_t                             bwmap_grant;
-  logic                                   bwmap_start_ref;
   hbl_xgtc_alloc_t                        alloc_head;
   logic                                   alloc_head_valid;
   logic                                   alloc_pop;
@@ -251,19 +255,13 @@ module hbl_xgtc #(
       .random_seed_load(random_seed_load),
       .grant_valid     (grant_req_valid),
       .grant_ready     (grant_req_ready),
-      .grant           (bwmap_grant),
-      .grant_start_ref (bwmap_start_ref),
+      .grant           (grant_req),
       .alloc_head      (alloc_head),
       .alloc_head_valid(alloc_head_valid),
       .alloc_pop       (alloc_pop),
       .alloc_count     (alloc_count),
       .events          (bwmap_events)
   );
-
-  always_comb begin
-    grant_req           = bwmap_grant;
-    grant_req.start_ref = bwmap_start_ref;
-  end
 
   // upstream framer
 
@@ -303,7 +301,10 @@ module hbl_xgtc #(
       .ploam_default   (ploam_default),
       .ploam_count     (ploam_tx_count),
       .events          (us_events),
-      .lost_tconts     (lost_tconts)
+      .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes)
   );
 
 `ifndef SYNTHESIS
