@@ -488,8 +488,8 @@ the plan was changed for each case below.
        for issued grants only. The source answers with the occupancy and
        back-to-back fragments within the budget, each with its descriptor
        on its first beat.
-     - ``onu_us_line_rate_*`` (XGS-PON W = 64, one and eight allocations a
-       burst, and XG-PON W = 32): back-to-back 1- to 8-byte SDUs fill
+     - ``onu_us_line_rate_*`` (the four builds, and at XGS-PON W = 64 also
+       eight allocations a burst): back-to-back 1- to 8-byte SDUs fill
        full-frame grants with the source at 40 cycles, no UNDERRUN, every
        SDU rebuilt. ``onu_us_line_rate_below_xgspon_w64`` runs one step
        below the stated ``ISSUE_LEAD``. The framer's own rate is measured

@@ -304,7 +304,11 @@ Framing sublayer
 
 The subsystem tests drive ``hbl_onu`` through the same C++ harness, built
 around the testbench ``dv/onu/tb_onu.sv`` under the build names ``onu_``
-followed by a build (``onu_xgspon_w64``, ``onu_range_min`` and so on). The
+followed by a build (``onu_xgspon_w64``, ``onu_range_min`` and so on).
+Every subsystem test below runs at the four shipped builds, some at the
+parameter-range builds too, and the variants named by a suffix (such as
+``_chain`` or ``_wide``) at one or two of them, as ``dv/tests.list``
+gives. The
 SDU source ports reach the harness. The line carries XGTC frames built by
 the model's OLT side. The PHY model predicts what the PHY delivers, and the
 framing sublayer model (``OnuPredictor``) predicts the XGEM stream, the PLOAM
@@ -409,7 +413,7 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
        read between them (overflow, ``PLOAM_RX_OVERFLOW``), and messages in
        an uncorrectable codeword (kept with ``errored``)
    * - ``onu_phy_targets_*``
-     - ten frames with 16 symbol errors in every codeword, locked at a
+     - 20 frames with 16 symbol errors in every codeword, locked at a
        random bit offset on the second PSync, every frame accepted by the
        framing sublayer and the PHY's counters equal to the PHY model's
 
@@ -421,8 +425,9 @@ upstream registers are written before the line starts. Every upstream test
 checks the following:
 
 * each grant descriptor on the link between the bandwidth map and the PHY
-  equals the one derived from the map by the bandwidth map rules, random
-  delay included, in order;
+  equals the bench's framing sublayer model's, random delay and drops
+  included, in order, and the allocation lists that the packets are
+  predicted from come from the same model;
 * each verdict has the tag, status and edge that the PHY model gives for
   the descriptor, and each outcome is the one that the PHY model derives
   from the edges at which the packet's words were taken;
@@ -436,7 +441,9 @@ checks the following:
   and both ``tx_en`` edges fall on the predicted bits;
 * every sent burst passes the model's OLT receiver (descrambling, RS check,
   header and XGEM HECs, DBRu CRC, BIP), and every SDU given for sent bursts
-  is rebuilt once and in order for its T-CONT.
+  is rebuilt once and in order for its T-CONT;
+* at the end, the bandwidth map's counters, ``TCONT_LOST`` and
+  ``TCONT_LOST_BYTES`` of every T-CONT equal the model's.
 
 .. list-table::
    :header-rows: 1
@@ -444,15 +451,24 @@ checks the following:
    * - Test
      - Stimulus
    * - ``onu_us_random_*``
-     - 200 frames (40 at XG-PON W = 64 and XGS-PON W = 32, and 20 in the
-       parameter-range builds, with at most two bursts a frame in
-       ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
+     - 200 frames (20 in the parameter-range builds, with at most two
+       bursts a frame in ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
        longest chain that the stated ``ISSUE_LEAD`` rule covers at the
        width), DBRu on half of them, PLOAMu on one burst in eight with
        three messages queued and a default one, five T-CONTs with SDUs up
        to 8, 64, 600 and 16,383 bytes and one empty, other ONUs' structures
        between and inside chains, FWI bits, and a few bursts close enough
-       to be rejected as OVERLAP
+       to be rejected as OVERLAP; ``_flips``: 40 frames with 1 to 3 bit
+       flips in one allocation structure in eight
+   * - ``onu_us_timing_*``
+     - the burst-timing target through ``hbl_onu``: 313 frames of 32
+       bursts (the build's grants a frame) for this ONU, 10,016 grants,
+       mostly one to three allocations of 1 to 16 words, gaps drawn around
+       the smallest spacing that avoids OVERLAP (6 % below it), random
+       profiles, laser lead and lag, FEC, DBRu and PLOAMu flags, other
+       ONUs' structures between the bursts and nine or ten ``EQ_DELAY``
+       changes of up to two frames a run; every issued burst exact to the
+       bit
    * - ``onu_us_line_rate_*``
      - four full-frame grants of back-to-back 1- to 8-byte SDUs with the
        source at 40 cycles, in one allocation and in a chain of eight
