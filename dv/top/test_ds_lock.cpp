@@ -29,6 +29,58 @@ std::vector<unsigned> shuffled(Harness& h, unsigned first, unsigned count) {
   return values;
 }
 
+#ifdef HBL_ONU
+// The PHY's stream stays inside hbl_onu, so the subsystem build keeps no
+// codewords and ends the line as DsBench::finish() does, with every check but
+// the one of the delivered beats.
+void prepare(DsBench& bench) { bench.predictor.set_keep_codewords(false); }
+
+void finish_line(DsBench& bench, bool check_registers = true) {
+  Harness& h = bench.h;
+  bench.serdes.add_loss(bench.serdes.words_since_start(), UINT64_MAX / 2, Serdes::Loss::kSdLow);
+  h.run_line_cycles(4 * bench.words_per_cw() + 200);
+  bench.predictor.finish();
+  if (!check_registers) return;
+  bench.check_counters();
+  const uint32_t status = bench.read(kRegIrqStatus) & kAllEvents;
+  const uint32_t expected = bench.predictor.event_mask();
+  if (status != expected) h.fail("ds: IRQ_STATUS " + event_list(status) + ", model " + event_list(expected));
+  if (bench.predictor.ponid_known() || bench.predictor.frames_in_sync() > 0) bench.check_psbd_registers();
+  const uint32_t stats = bench.read(kRegStatsStatus) & (HBL_STATS_STATUS_SF_MASK | HBL_STATS_STATUS_SD_MASK);
+  const uint32_t expected_stats = HBL_FIELD_SET(HBL_STATS_STATUS_SF, bench.predictor.sf()) |
+                                  HBL_FIELD_SET(HBL_STATS_STATUS_SD, bench.predictor.sd());
+  if (stats != expected_stats) {
+    h.fail("ds: STATS_STATUS " + std::to_string(stats) + ", model " + std::to_string(expected_stats));
+  }
+  bench.expect_sync_status(0, -1, true, "after the final loss of signal");
+  if (!h.failed()) bench.cover_frames();
+}
+
+// A block that locks late is in sync only where the oracle is, so none of
+// its frame counters may pass the oracle's. A lock on a decoy would add HEC
+// fails, missed PSyncs and uncorrectable codewords that the oracle has not.
+uint64_t check_late_lock_counters(DsBench& bench) {
+  Harness& h = bench.h;
+  if (h.apb_write(kRegSnapshot, HBL_SNAPSHOT_TAKE_MASK)) h.fail("ds: SNAPSHOT write failed");
+  const auto oracle = bench.predictor.counters().as_array();
+  uint64_t delivered = 0;
+  for (unsigned i = 0; i < oracle.size(); ++i) {
+    const uint32_t value = bench.read(kRegCounters + 4 * i);
+    if (std::string(counter_name(i)) == "FRAMES_DELIVERED") delivered = value;
+    if (std::string(counter_name(i)) == "BER_LAST") continue;
+    if (value > oracle[i]) {
+      h.fail(std::string("ds: counter ") + counter_name(i) + " reads " + std::to_string(value) +
+             ", above the oracle's " + std::to_string(oracle[i]));
+    }
+  }
+  return delivered;
+}
+#else
+void prepare(DsBench&) {}
+
+void finish_line(DsBench& bench, bool check_registers = true) { bench.finish(check_registers); }
+#endif
+
 }  // namespace
 
 // Lock from every bit offset, in internal and in compatibility mode: sync at
@@ -52,6 +104,7 @@ HBL_TEST(ds_lock_offsets) {
   if (plan.empty()) h.fatal("no offsets selected");
 
   DsBench bench(h, plan[0].offset);
+  prepare(bench);
   bench.serdes.set_slip_latency(unsigned(1 + h.random_below(16)));
   bench.line.add_noise(uint64_t(width) * 400);
   bench.line.add_frames(unsigned(2 * plan.size() + 1), h.random() & kFieldMask, kPonid);
@@ -104,7 +157,7 @@ HBL_TEST(ds_lock_offsets) {
     slips_before = bench.slip_pulses;
   }
   bench.expect_syncs(expected);
-  bench.finish();
+  finish_line(bench);
   bench.report("ds_lock_offsets");
 }
 
@@ -274,6 +327,7 @@ HBL_TEST(ds_psync_distance) {
 HBL_TEST(ds_decoys) {
   const unsigned width = unsigned(h.width());
   DsBench bench(h, unsigned(h.random_below(width)));
+  prepare(bench);
   bench.line.add_noise(uint64_t(width) * 400);
 
   // Decoy i sits at start + k * step in frame k. Every step is positive, so
@@ -310,7 +364,7 @@ HBL_TEST(ds_decoys) {
   loss_until(bench, cut, frames[6], unsigned(h.random_below(width)));
   bench.run_to_word(bench.serdes.word_of(frames[9].line_bit) + 3000);
   bench.expect_syncs({frames[2].line_bit, frames[7].line_bit});
-  bench.finish();
+  finish_line(bench);
   bench.report("ds_decoys");
 }
 
@@ -322,6 +376,7 @@ HBL_TEST(ds_decoys_dense) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 200));
   const unsigned loss_every = 20;
   DsBench bench(h, unsigned(h.random_below(width)));
+  prepare(bench);
   bench.line.add_noise(uint64_t(width) * 400);
 
   uint64_t sfc = h.random() & kFieldMask;
@@ -355,7 +410,17 @@ HBL_TEST(ds_decoys_dense) {
     loss_until(bench, cut, frames[k + 1], unsigned(h.random_below(width)));
   }
   bench.run_past_frame(frames.back());
-  bench.finish(false);
+  finish_line(bench, false);
+#ifdef HBL_ONU
+  const uint64_t delivered = check_late_lock_counters(bench);
+  bench.expect_sync_status(0, -1, true, "after the final loss of signal");
+  std::printf("ds_decoys_dense: FRAMES_DELIVERED %llu of %llu frames (oracle), model locks %zu, oracle locks %zu\n",
+              static_cast<unsigned long long>(delivered),
+              static_cast<unsigned long long>(bench.predictor.frames_in_sync()), bench.shadow->syncs().size(),
+              bench.predictor.syncs().size());
+  if (delivered == 0) h.fail("ds: no frame delivered in " + std::to_string(frame_count) + " frames");
+  return;
+#endif
 
   unsigned oracle_frames = unsigned(bench.predictor.frames_in_sync());
   std::printf("ds_decoys_dense: %llu of %u frames delivered (%llu skipped for late lock), model locks %zu, "

@@ -62,8 +62,9 @@ SV_PATHS := $(foreach f,$(SV_SRCS),$(if $(filter /%,$(f)),$(f),$(REPO)/$(f)))
 # model sources that carry no main() of their own
 MODEL_SRCS := $(shell grep -L 'int main' $(wildcard $(REPO)/dv/model/*.cpp) /dev/null 2>/dev/null | grep -v '^/dev/null')
 # the subsystem harness also runs the PHY's time-of-day tests, which need no
-# port of the PHY that hbl_onu hides
-CPP_SRCS := $(if $(ONU_TB),$(wildcard $(TB_DIR)/*.cpp) $(addprefix $(TOP_DIR)/,harness.cpp cover_points.cpp test_tod.cpp),\
+# port of the PHY that hbl_onu hides, and its lock tests, which check what
+# they can through the registers there
+CPP_SRCS := $(if $(ONU_TB),$(wildcard $(TB_DIR)/*.cpp) $(addprefix $(TOP_DIR)/,harness.cpp cover_points.cpp test_tod.cpp test_ds_lock.cpp),\
   $(wildcard $(TOP_DIR)/*.cpp)) $(MODEL_SRCS)
 CPP_HDRS := $(wildcard $(TB_DIR)/*.h $(TOP_DIR)/*.h $(REPO)/dv/model/*.h $(REPO)/sw/*.h)
 
