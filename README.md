@@ -1,19 +1,32 @@
 # Hamble-ONU
 
-Hamble-ONU is the PHY adaptation layer of a 10-gigabit PON ONU in
-SystemVerilog, for XG-PON and XGS-PON at a datapath width of 32 or 64 bits.
-Downstream it locks to the 9.95328 Gb/s frame, decodes the PSBd,
-descrambles, corrects all 627 RS(248,216) codewords of every frame at line
-rate and delivers the XGTC frame on an AXI4-Stream master. Upstream it times
-each granted burst from the arrival of its downstream frame and builds it
-bit exactly with preamble, delimiter, RS(248,232) parity and scrambling. A
-time-of-day unit keeps the local time, drives a 1PPS output and timestamps
-the PSBd of a programmed superframe. An APB4 register block configures and
-observes it all.
+Hamble-ONU is the PHY adaptation layer and the XGTC framing sublayer of a
+10-gigabit PON ONU in SystemVerilog, for XG-PON and XGS-PON at a datapath
+width of 32 or 64 bits. It has two tops. `hbl_onu_phy` is the PHY alone,
+from the SerDes word interface to the XGTC frame boundary. `hbl_onu` joins
+it to the framing sublayer `hbl_xgtc` and runs from the SerDes to the XGEM
+stream and the SDU source of the SoC's queue manager. An SoC instantiates
+one or the other.
 
-This is release 1.0.1 of the block. The `ID` register reads the block
-identifier 0x4842 and the release number 1.0.1, and `BUILD` reads the
-configuration the block was built with.
+Downstream the PHY locks to the 9.95328 Gb/s frame, decodes the PSBd,
+descrambles, corrects all 627 RS(248,216) codewords of every frame at line
+rate and delivers the XGTC frame. Upstream it times each granted burst from
+the arrival of its downstream frame and builds it bit exactly with
+preamble, delimiter, RS(248,232) parity and scrambling. A time-of-day unit
+keeps the local time, drives a 1PPS output and timestamps the PSBd of a
+programmed superframe. In `hbl_onu` the framing sublayer parses the XGTC
+header, keeps this ONU's PLOAM messages for software, delivers the XGEM
+frames of enabled ports on an AXI4-Stream master, turns the bandwidth map
+into the PHY's grants and builds the XGTC content of every issued burst
+from the SDU source. Each block has its own APB4 register file.
+
+This is release 1.1. The `ID` registers read the block identifiers 0x4842
+(`hbl_onu_phy`) and 0x4858 (`hbl_xgtc`) with the release number 1.1.0, and
+`BUILD` reads the configuration the PHY was built with. Release 1.1 adds
+the framing sublayer and `hbl_onu`, and the start reference of the PHY's
+grant descriptor, which leaves the PHY as in release 1.0.1 while it is 0.
+
+The PHY:
 
 ```
             rx_sd                                                  m_axis_*
@@ -44,7 +57,37 @@ configuration the block was built with.
                                  s_axis_* (2W bits) ---^        ^--- tx_strobe
 ```
 
+The subsystem `hbl_onu`:
+
+```
+            +------------------------------- hbl_xgtc ---------------------------------+
+            |                                                                           |
+ XGTC frame | +---------------+ payload +-------------------+                           |  m_xgem_*
+ (W bits,   | | frame parser: |-------->| XGEM delineation, |------------------------------->
+  no ready) | | HLend, header,|         | Port-ID table     |                           |
+ ---------->| | PLOAMd, errors|         +-------------------+                           |
+     ^      | +---------------+                                                         |
+     |      |    |         | PLOAMd     +--------------------+                          |
+     |      |    |         +----------->| PLOAM receive FIFO |<--> registers <---------------> APB4
+     |      |    | allocation           +--------------------+                          |   (paddr[12] = 1)
+     |      |    v structures                                                           |
+     |      | +---------------------+ allocation +-----------------------------+        |  sdu_req
+     |      | | bandwidth map:      |  lists     | upstream framer: header,    |------------>
+     |      | | Alloc-ID table,     |----------->| PLOAMu FIFO, DBRu, XGEM     |        |  s_sdu_* (2W)
+     |      | | bursts and chains,  |            | transmit, idle fill, BIP-32 |<------------
+     |      | | random delay, queue |            +-----------------------------+        |  dying_gasp
+     |      | +---------------------+               ^  verdicts and   | payload (2W)    |
+     |      +-----------|---------------------------|--outcomes-------|-----------------+
+     |                  | grant_req                 | grant_rsp       | s_axis_*
+     |      +-----------v---------------------------+-----------------v-----------------+
+     +------| hbl_onu_phy: downstream, upstream, time of day, registers (paddr[12] = 0) |
+            +---------------------------------------------------------------------------+
+              rx_data, rx_sd, rx_slip   tx_data, tx_en, tx_strobe   pps, tod_*   irq (either block)
+```
+
 ## Features
+
+PHY features (both tops):
 
 - Four builds from one configuration struct, `hbl_pkg::hbl_cfg_t`:
   XG-PON and XGS-PON, each at W = 32 (311.04 MHz) and W = 64 (155.52 MHz).
@@ -83,45 +126,44 @@ configuration the block was built with.
   clock stops. Read-only `ID` (block identifier and release number) and
   `BUILD` (configuration) registers.
 
-## Framing sublayer (in development)
-
-The XGTC framing sublayer above the PHY is being built as a companion block,
-`hbl_xgtc`, joined to `hbl_onu_phy` in the subsystem top `hbl_onu`.
-`hbl_onu_phy` keeps its ports and can still be instantiated alone. In
-`hbl_onu`:
+Framing sublayer features (`hbl_onu` only):
 
 - APB address bit 12 selects the framing sublayer's registers
   (`sw/hbl_xgtc_regs.h`), each block with its own clock crossing, and the two
   interrupts are combined into one.
-- The frame parser decodes the HLend (two errors corrected, three detected),
-  cuts the header into allocation structures, PLOAM messages and payload,
-  and marks every field that holds a byte of an uncorrectable codeword.
-- PLOAM messages for the ONU-ID or the broadcast ONU-ID are kept whole in a
-  receive FIFO that software reads.
-- XGEM frames are delineated at one header per 8 bytes, filtered by a Port-ID
-  table and delivered on an AXI4-Stream master with Port-ID, key index,
-  options, LF, OMCI, errored, SFC and header position in TUSER.
-- The bandwidth map matches allocation structures in an Alloc-ID table,
-  groups this ONU's allocations into bursts and hands one grant descriptor a
-  burst to the PHY, with the start reference set so that StartTime marks the
-  first word after the delimiter, a random delay for serial-number grants
-  and an allocation queue of `max_allocs` x (D + 2) entries.
-- The upstream framer pairs the PHY's verdicts with the allocation lists,
-  asks the SDU source once per allocation of every issued grant, and builds
-  each packet (XGTC header with Ind, PLOAMu from a transmit FIFO or the
-  default message, DBRu, XGEM frames, idle fill, BIP-32) at exactly the
-  descriptor's length.
-
-The PHY's grant descriptor gained a most significant field `start_ref` for
-this. With it at 0 the PHY behaves as in release 1.0.1, whose tests all
-run unchanged, and the `ID` register still reads 1.0.1. The subsystem is
-not yet a release: it has no layout, no measured coverage of its new RTL
-and no planted faults for its connected top, as listed under known issues.
+- HLend decoding (two errors corrected, three detected), the header cut
+  into allocation structures, PLOAM messages and payload, realigned where a
+  field starts inside a beat, every field that holds a byte of an
+  uncorrectable codeword marked, and a frame with a bad HLend or an
+  overlong header dropped whole.
+- PLOAM messages for the ONU-ID or the broadcast ONU-ID kept whole with
+  their SFC and errored mark in a receive FIFO of 2 to 16 messages that
+  software reads.
+- XGEM delineation at one header per 8 bytes at both widths, a Port-ID
+  table of 4 to 128 entries with OMCI marks, and an AXI4-Stream master with
+  Port-ID, key index, options, LF, OMCI, errored, SFC and the header's
+  position in TUSER. Delineation ends for the rest of a frame on an
+  uncorrectable header, a header with a byte from an uncorrectable codeword
+  or a PLI past the payload, each counted.
+- A bandwidth map with an Alloc-ID table of 2 to 32 T-CONTs, bursts opened
+  by StartTime and chained by 0xFFFF, one grant descriptor a burst with the
+  start reference set, so that StartTime marks the first word after the
+  delimiter, the random delay of serial-number grants within the room left
+  in the frame, and an allocation queue of `max_allocs` x (delay frames + 2)
+  entries. Bursts or allocations beyond what the PHY or the queue takes are
+  dropped whole and counted.
+- An upstream framer that pairs the PHY's verdicts with the allocation
+  lists, asks the SDU source once per allocation of every issued grant and
+  several allocations ahead, and builds each packet (XGTC header with Ind,
+  PLOAMu from a transmit FIFO or the default message, DBRu with CRC-8, XGEM
+  frames with fragments cut to the budget, idle fill, BIP-32) at exactly
+  the descriptor's length. Outcomes are counted per burst, and the bursts
+  and SDU bytes lost to UNDERRUN or ABANDONED per T-CONT.
 
 The ports and registers are specified in `doc/interface.rst`, and
-`sw/hbl_onu_phy_regs.h` gives the register map for C. The design review
-findings are kept in `doc/design_review.rst` and the test plan in
-`doc/test_plan.rst`.
+`sw/hbl_onu_phy_regs.h` and `sw/hbl_xgtc_regs.h` give the register maps
+for C. The design review findings are kept in `doc/design_review.rst` and
+the test plan in `doc/test_plan.rst`.
 
 ## Build and test
 
@@ -153,20 +195,25 @@ at W = 64 are left to `make test-all` to keep CI within its time:
 
 Verilator measures line and branch coverage in the runs of every unit
 testbench, which CI builds with coverage in place of a plain run, and `make
-coverage` measures the whole list. The top-level tests named in
-`dv/tests_coverage.list` run plain in CI and, like every harness run, count
-the cover points of the test plan, listed with their scope in
-`dv/cover_points.list`. The coverage record fails on a figure below 90 % or
-a bin of its scope with no hit. `make mutants` applies each planted fault to
-a copy and runs its unit testbench in the simulator, which tells sources it
-refuses from a failed run, and in CI each fault takes the simulator's
-passing record of its own test as the baseline. A test that fails for a
-known reason is named in `dv/tests_known.list`, reported as KNOWN and listed
-under known issues below.
+coverage` measures the whole list. Of the top-level tests, those marked
+`line` in `dv/tests_coverage.list` are built with coverage of the framing
+sublayer's files only, and the others named there run plain. Like every
+harness run, they count the cover points of the test plan, listed with
+their scope in `dv/cover_points.list`. The coverage record fails on a
+figure below 90 %, for the whole RTL or for the RTL of the framing
+sublayer and `hbl_onu` on its own, or on a bin of its scope with no hit.
+`make mutants` applies each planted fault to a copy and runs its test in
+the simulator (a unit testbench, or a subsystem test for a fault in the
+two tops), which tells sources it refuses from a failed run, and in CI each
+fault takes the simulator's passing record of its own test as the
+baseline. A test that fails for a known reason is named in
+`dv/tests_known.list`, reported as KNOWN and listed under known issues
+below.
 
 `make synth` synthesizes the four builds of `hbl_onu_phy` and of
-`hbl_onu`, and `make pnr` lays out the whole PHY of each build (`make pnr-gate` runs each routed netlist from
-unknown state through reset and one harness test); neither is part of CI.
+`hbl_onu`, and `make pnr` lays out each of them whole (`make pnr-gate` runs
+each routed netlist from unknown state through reset and one harness
+test). Neither is part of CI.
 The tools, their versions and which one runs each step are described in
 `tools/README.rst`.
 
@@ -199,16 +246,17 @@ commits given under CI time.
 | bit-slip lock, line reset in mid-traffic and a second bit-slip lock: sync at the second PSync, frames delivered, timestamps to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_lock_line_reset_% tod_slip_line_reset_%'` |
 | APB resets alone under downstream traffic, every beat equal to the model | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_apb_reset%'` |
 | grants on every frame across the SFC wraparound and a forward and a backward SFC jump, every burst exact | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='us_sfc_edges_%'` |
-| `ID` reads 0x4842 and release 1.0.1, `BUILD` the configuration, at the four builds tested | passed | passed | `make test ONLY='regs_id%'` |
+| `ID` reads 0x4842 and release 1.1.0, `BUILD` the configuration, at the four builds tested, and the framing sublayer's `ID` 0x4858 and release 1.1.0 through `hbl_onu` | passed | passed | `make test ONLY='regs_id% onu_tables_%'` |
 | parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures, random register accesses with the build's limits | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_% regs_%_range_min.%'` |
 | parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_% regs_%_range_max.%'` |
-| framing sublayer downstream through `hbl_onu`: random frames with bit errors, every XGEM frame for the ONU delivered once and bit-identical, every PLOAM in the FIFO, every grant descriptor, drop and counter as the model's | passed, 80 frames at each build and 200 at XGS-PON W = 64 | passed | `make test ONLY='onu_ds_random_%'` |
-| back-to-back minimum XGEM frames over whole frames, none lost | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_ds_line_rate_%'` |
-| framing sublayer upstream through `hbl_onu`: random maps with chains, DBRu and PLOAMu, every burst's bits, edges and verdict as the model's, every SDU of a sent burst rebuilt by the model's OLT receiver once and in order | passed, 200 frames (XG-PON), 40 frames (XGS-PON) | passed, 200 frames (XGS-PON), 40 frames (XG-PON) | `make test ONLY='onu_us_random_%'` |
-| back-to-back 1- to 8-byte SDUs filling full-frame grants, source at 40 cycles, `ISSUE_LEAD` at the stated minimum: no UNDERRUN | passed (XG-PON) | passed (XGS-PON, one and eight allocations a burst) | `make test ONLY='onu_us_line_rate_%'` |
-| StartTime 0, 1 and near the frame end at 0, 1, 2 and 255 repeats with the start reference, first bit after the delimiter at 32 StartTime | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_start_ref_% us_start_ref_%'` |
-| serial-number grants with the random delay, every response sent and descrambled with the received StartTime | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_random_delay_%'` |
-| the PHY's lock, throughput and timestamp targets through `hbl_onu` | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='onu_phy_targets_% onu_tod_capture_%'` |
+| framing sublayer downstream through `hbl_onu`: random frames with bit errors, every XGEM frame for the ONU delivered once and bit-identical, every PLOAM in the FIFO, every grant descriptor, drop and counter as the model's | passed, both builds, 80 frames each | passed, both builds, 80 frames each and 200 at XGS-PON | `make test ONLY='onu_ds_random_%'` |
+| back-to-back minimum XGEM frames over whole frames, none lost | passed, both builds | passed, both builds | `make test ONLY='onu_ds_line_rate_%'` |
+| framing sublayer upstream through `hbl_onu`: random maps with chains, DBRu and PLOAMu, every burst's bits, edges and verdict as the model's, every SDU of a sent burst rebuilt by the model's OLT receiver once and in order, counters and lost bytes as the model's | passed, both builds, 200 frames each | passed, both builds, 200 frames each | `make test ONLY='onu_us_random_%'` |
+| back-to-back 1- to 8-byte SDUs filling full-frame grants, source at 40 cycles, `ISSUE_LEAD` at the stated minimum: no UNDERRUN | passed, both builds | passed, both builds (XGS-PON also with eight allocations a burst) | `make test ONLY='onu_us_line_rate_%'` |
+| StartTime 0, 1 and near the frame end at 0, 1, 2 and 255 repeats with the start reference, first bit after the delimiter at 32 StartTime | passed, both builds | passed, both builds | `make test ONLY='onu_start_ref_% us_start_ref_%'` |
+| serial-number grants with the random delay, every response sent and descrambled with the received StartTime | passed, both builds | passed, both builds | `make test ONLY='onu_random_delay_%'` |
+| the PHY's throughput (20 frames with 16 errors in every codeword), lock (every bit offset in both modes, three decoys a frame, and 200 frames of four to eight decoys at XG-PON W = 32 and XGS-PON W = 64) and timestamp targets through `hbl_onu`, checked at its ports and registers | passed, both builds | passed, both builds | `make test ONLY='onu_phy_targets_% onu_lock_% onu_decoys_% onu_tod_capture_%'` |
+| the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | BURSTS_XG32 | BURSTS_XG64 | `make test ONLY='onu_us_timing_%'` |
 | planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 83 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
@@ -505,12 +553,15 @@ about 100 CPU-seconds in each Verilator harness build.
   the table's limit of two. The equivalence of M32 is proved one
   partition at a time by the SAT solver of Yosys, which takes undefined
   values as free instead of propagating them as the proofs of M49 and M54
-  do. M96 was proved equivalent in the same way (`dv/mutants/equivalent/M96.eqy`,
-  with the bandwidth map's FIFO as a black box) while the descriptor had
-  no field left at its default. Since the descriptor gained `start_ref`,
-  which the bandwidth map's descriptor register leaves at 0 and `hbl_xgtc`
-  sets, the fault sets that field, and the bandwidth map's testbench kills
-  it.
+  do. M96 (the bandwidth map's descriptor default
+  set to ones) is proved equivalent in the same way
+  (`dv/mutants/equivalent/M96.eqy`), as every field of the descriptor,
+  `start_ref` included, is set before it leaves. M121 (the framer's BIP-32
+  sum taking one word more, a word that is always zero) is proved
+  equivalent at XGS-PON W = 32 only (`dv/mutants/equivalent/M121.eqy`).
+  Seven rows drawn for the framing sublayer's new units did not build,
+  most of them an instance output tied to a constant, and each was replaced
+  by a new draw of the same class committed before it ran.
 - When the line domain enters reset, the APB side ends an access at once
   from an asynchronously asserted flag that drives `pready` and `pslverr`,
   and the APB-side clock-stop force gates `tx_en` with no line clock edge.
@@ -520,12 +571,6 @@ about 100 CPU-seconds in each Verilator harness build.
   domain has been seen running for nine line cycles. With a line clock
   below about 40 MHz, far below both product clocks, that access can time
   out with PSLVERR.
-- The subsystem `hbl_onu` is not yet a release. It is synthesized (`make
-  synth`) but not laid out, `make pnr-gate` runs the PHY only, the line and
-  branch coverage of its new RTL and the framing sublayer's cover points are
-  not measured, and its planted faults are the 14 rows drawn before the
-  bandwidth map and the upstream framer were connected. The layout and
-  gate-level figures above are those of release 1.0.1's PHY.
 - The start reference of the grant descriptor follows the reading of the
   upstream framing clauses of ITU-T G.987.3 and G.9807.1 given in
   `doc/interface.rst`. The text of the recommendations was not at hand to
@@ -540,35 +585,28 @@ about 100 CPU-seconds in each Verilator harness build.
   independent check confirms: the allocation lists leave the bandwidth
   map's queue when their SDU request goes out and wait in the framer's own
   window of eight until their words are built; the upstream outcome
-  counters count bursts, with a separate count of lost bursts per T-CONT;
+  counters count bursts, with separate counts of the bursts and SDU bytes
+  lost per T-CONT;
   the DBRu CRC-8 starts at 0 with no final inversion; idle fill uses frames
   of the largest PLI while at least 16,392 bytes are left.
 - The downstream subsystem tests (`onu_ds_*`, `onu_bwmap_max_*`,
   `onu_tables_*`, `onu_resets_*`) set the PHY so that it rejects every
   grant, so their descriptors, drops and counters are checked but no burst
-  is issued. The upstream tests (`onu_us_*`, `onu_start_ref_*`,
-  `onu_random_delay_*`) issue bursts but predict no drop for a full
-  allocation queue or descriptor FIFO, so their maps stay clear of both.
-  Table writes in mid-traffic are placed where the first structure or
-  header that sees them is known, and `onu_tables` does not run at the
-  parameter-range minimum, whose two Alloc-ID entries are too few for it.
-  After a loss of signal the upstream checks are looser until the resync.
-- The burst-timing target (10,000 random grants, every burst to the bit) is
-  measured at the PHY's own top (`us_random_*`), not yet through `hbl_onu`.
-  Through `hbl_onu` the grants come from bandwidth maps, and the maps of
-  `onu_us_random` average about two bursts a frame: its CI runs check 458
-  (XGS-PON W = 64) and 495 (XG-PON W = 32) bursts, every one exact, and a
-  450-frame run of each by hand (`make -f dv/top/top.mk BUILD=onu_xgspon_w64
-  TEST=onu_us_random PLUSARGS='+frames=450 +bursts=30'`, and the same at
-  `onu_xgpon_w32`) checked 991 and 1,143, every one exact. A map with
-  enough bursts a frame to reach 10,000 grants in CI time is not built yet.
-- The framing sublayer counts the bursts lost after their packet was built,
-  per T-CONT (`TCONT_LOST`), but not the bytes they held.
-- `onu_us_random` runs 200 frames at XGS-PON W = 64 and XG-PON W = 32 and
-  40 frames at the other two builds (20 at the range builds), and
-  `onu_us_line_rate` runs at XGS-PON W = 64 and XG-PON W = 32 only.
-- The model's stream-checker self-test fails one of its planted changes at
-  seeds 19, 32, 36 and 38 (the change is flagged for a kept byte instead of
-  the planted fault), which CI does not run, as it runs seed 1.
+  is issued. The upstream tests take their descriptors, allocation lists
+  and drops from the same model, but a drop for a full allocation queue or
+  descriptor FIFO while the PHY takes grants is not predicted to the cycle
+  and fails the test, so their maps stay clear of both. Table writes in
+  mid-traffic are placed where the first structure or header that sees
+  them is known, and `onu_tables` does not run at the parameter-range
+  minimum, whose two Alloc-ID entries are too few for it. After a loss of
+  signal the upstream checks are looser until the resync.
+- Through `hbl_onu` the PHY's delivered stream stays inside, so the lock
+  tests run there (`onu_lock_offsets_*`, `onu_decoys_*`) check sync, slips,
+  counters, events and the PSBd registers through the registers, and the
+  200-frame decoy run (`onu_decoys_dense_*`, at XG-PON W = 32 and XGS-PON
+  W = 64 only, for its time) checks that no frame counter passes the
+  oracle's, in place of the PHY test's check of every delivered beat. The
+  throughput target is checked through the framing sublayer's acceptance
+  of every frame and the PHY's counters (`onu_phy_targets_*`).
 - The moved start of a `start_ref` grant is tested against the minimum
   burst spacing to the word, not to the bit.
