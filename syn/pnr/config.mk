@@ -1,11 +1,14 @@
 # one configuration for every build of the whole block; the caller gives
-# HBL_BUILD (xgpon_w32, xgspon_w32, xgpon_w64 or xgspon_w64) and
-# SYNTH_NETLIST_FILES, the build's synthesized netlist
+# HBL_BUILD (xgpon_w32, xgspon_w32, xgpon_w64 or xgspon_w64 for the PHY, or
+# the same with onu_ before it for the subsystem) and SYNTH_NETLIST_FILES,
+# the build's synthesized netlist
 
 HBL_BUILD ?= xgpon_w32
+onu_build := $(filter onu_%,$(HBL_BUILD))
+wide_build := $(filter %_w64,$(HBL_BUILD))
 
 export PLATFORM = asap7
-export DESIGN_NAME = hbl_onu_phy_build
+export DESIGN_NAME = $(if $(onu_build),hbl_onu_build,hbl_onu_phy_build)
 export DESIGN_NICKNAME = $(HBL_BUILD)
 
 syn_dir := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -28,9 +31,16 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 
-# The core is sized for the macros to stack in one column at its left edge
-# (six of them at W = 32 and seven at W = 64), not by the cells' area.
-export CORE_UTILIZATION = $(if $(filter %_w64,$(HBL_BUILD)),25,27)
+# The core is sized for the macros to stack in one column at its left edge,
+# not by the cells' area. The PHY has six of them at W = 32 and seven at
+# W = 64, and the subsystem three more. Each takes 37.6 um of the column with
+# its halo, so the subsystem's core must be at least 339 um (W = 32) and
+# 376 um (W = 64) high.
+ifneq ($(onu_build),)
+export CORE_UTILIZATION = $(if $(wide_build),21,22)
+else
+export CORE_UTILIZATION = $(if $(wide_build),25,27)
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
