@@ -4,7 +4,9 @@
 
 pnr_default_goal := $(.DEFAULT_GOAL)
 
-PNR_BUILDS ?= xgpon_w32 xgspon_w32 xgpon_w64 xgspon_w64
+# the PHY, then the subsystem hbl_onu in the same builds as onu_BUILD
+PNR_BUILDS ?= xgpon_w32 xgspon_w32 xgpon_w64 xgspon_w64 \
+	onu_xgpon_w32 onu_xgspon_w32 onu_xgpon_w64 onu_xgspon_w64
 # OUT comes from the command line here, as the includer sets its default later
 PNR_OUT ?= $(abspath $(or $(OUT),build)/pnr)
 PNR_CONFIG ?= syn/pnr/config.mk
@@ -12,7 +14,7 @@ PNR_FLOW_HOME ?= $(SYNTH_FLOW_HOME)
 PNR_EXE ?= $(shell command -v laypnr)
 NUM_CORES ?= 2
 PNR_EQ_WALL ?= 1800
-PNR_TOP := $(SYNTH_TOP)
+pnr_top = $(call synth_pick,$(1),$(SYNTH_ONU_TOP),$(SYNTH_TOP))
 PNR_CLOCKS := clk_line pclk
 pnr_comma := ,
 define pnr_newline
@@ -43,9 +45,12 @@ pnr_route_report_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(
 	RUN_LOG_NAME_STEM=pnr_route_report run
 
 # the reference is the build's RTL with the macro as a library cell
-pnr_ref_command = gatesyn ref --top $(SYNTH_TOP) -GBUILD=$(call build_index,$(1)) \
+pnr_ref_command = gatesyn ref --top $(call pnr_top,$(1)) \
+	-GBUILD=$(call build_index,$(patsubst onu_%,%,$(1))) \
 	--lib $(lastword $(SYNTH_LIBS)) -o $(PNR_OUT)/$(1)/eq/in/ref.v \
-	--findings $(PNR_OUT)/$(1)/eq/in/ref.found -F $(SYNTH_RTL_LIST) $(SYNTH_WRAPPER)
+	--findings $(PNR_OUT)/$(1)/eq/in/ref.found \
+	-F $(call synth_pick,$(1),$(SYNTH_ONU_RTL_LIST),$(SYNTH_RTL_LIST)) \
+	$(call synth_pick,$(1),$(SYNTH_ONU_WRAPPER),$(SYNTH_WRAPPER))
 
 # mode replace: every power-up of the routed netlist must act as one of the
 # RTL, so registers that no reset sets need no assumption. With two clocks the
@@ -54,8 +59,8 @@ define pnr_eq_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(PNR_TOP)'
-verilog_design2_top: '$(PNR_TOP)'
+verilog_design1_top: '$(call pnr_top,$(1))'
+verilog_design2_top: '$(call pnr_top,$(1))'
 liberty_files: [$(call pnr_quoted,$(SYNTH_LIBS))]
 coarse_cells: true
 golden_x: free
@@ -109,7 +114,7 @@ $(PNR_OUT)/%.result: FORCE
 	  eq_start=$$(date +%s); \
 	  cp $(call pnr_results_dir,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v; \
 	  cp -r $(PNR_OUT)/$*/synth/stages $(PNR_OUT)/$*/eq/in/stages; \
-	  printf '%b\n' "$(subst $(pnr_newline),\n,$(pnr_eq_job))" > $(PNR_OUT)/$*/eq/job.yaml; \
+	  printf '%b\n' "$(subst $(pnr_newline),\n,$(call pnr_eq_job,$*))" > $(PNR_OUT)/$*/eq/job.yaml; \
 	  if $(call pnr_ref_command,$*) > $(PNR_OUT)/$*/ref.log 2>&1 \
 	     && (cd $(PNR_OUT)/$*/eq && eqcheck --config job.yaml) > $(PNR_OUT)/$*/eq.log 2>&1; then \
 	    equivalence=equivalent; \
