@@ -110,7 +110,12 @@ module tb_onu
   assign grant_rsp       = '0;
   assign s_axis_tready   = 1'b0;
 
+  // a gate-level run puts the netlist in place of the RTL
+`ifdef HBL_GATE
+  hbl_onu_gate #(
+`else
   hbl_onu #(
+`endif
       .Cfg(Cfg)
   ) u_dut (
       .clk_line     (clk_line),
