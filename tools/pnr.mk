@@ -148,15 +148,30 @@ $(PNR_OUT)/%.result: FORCE
 # Each build's netlist in Poppy: from unknown state through reset with the
 # kit's cell models and no timing, then one top-level harness test with the
 # netlist in place of the RTL top. The routed netlist is taken where it
-# exists, else the build is synthesized as make synth does it.
+# exists, else the build is synthesized as make synth does it. The subsystem
+# builds take testbenches, a shim and a test of their own, and their harness
+# is built with HBL_GATE, which puts the shim in place of hbl_onu.
 PNR_GATE_TB ?= dv/gate/tb_gate_reset.sv
 PNR_GATE_SHIM ?= dv/gate/hbl_onu_phy_gate.sv
 PNR_GATE_TEST ?= irq
+PNR_GATE_ARGS ?=
+PNR_GATE_ONU_TB ?= dv/gate/tb_onu_gate_reset.sv
+PNR_GATE_ONU_SHIM ?= dv/gate/hbl_onu_gate.sv
+PNR_GATE_ONU_TEST ?= onu_us_random
+PNR_GATE_ONU_ARGS ?= +frames=4
 PNR_CELL_MODELS ?= $(wildcard $(PNR_FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(PNR_FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 pnr_routed = $(call pnr_results_dir,$(1))/6_final.v
 pnr_netlist = $(if $(wildcard $(call pnr_routed,$(1))),$(call pnr_routed,$(1)),$(abspath $(SYNTH_OUT))/$(1)/synth.v)
 pnr_netlist_kind = $(if $(wildcard $(call pnr_routed,$(1))),routed,synthesized)
+pnr_gate_tb = $(call synth_pick,$(1),$(PNR_GATE_ONU_TB),$(PNR_GATE_TB))
+pnr_gate_test = $(call synth_pick,$(1),$(PNR_GATE_ONU_TEST),$(PNR_GATE_TEST))
+pnr_gate_args = $(call synth_pick,$(1),$(PNR_GATE_ONU_ARGS),$(PNR_GATE_ARGS))
+pnr_gate_packages = rtl/hbl_pkg.sv $(call synth_pick,$(1),rtl/hbl_xgtc_pkg.sv)
+# the PHY's harness takes the packages alone beside the netlist, and the
+# subsystem's the whole RTL for the copy that gives the link taps
+pnr_gate_sources = $(call synth_pick,$(1),$(shell grep -v '^\s*//' dv/onu/files.f),\
+	$(filter %_pkg.sv,$(shell grep -v '^\s*//' dv/top/files.f)) $(MACRO_MODELS))
 PNR_GATE_RESULTS := $(foreach b,$(PNR_BUILDS),$(PNR_OUT)/gate/$(b).reset.result $(PNR_OUT)/gate/$(b).test.result)
 
 .PHONY: pnr-gate
@@ -169,18 +184,19 @@ $(foreach b,$(PNR_BUILDS),$(if $(wildcard $(call pnr_routed,$(b))),,\
   $(eval $(PNR_OUT)/gate/$(b).reset.result $(PNR_OUT)/gate/$(b).test.result: $(SYNTH_OUT)/$(b).result)))
 
 $(PNR_OUT)/gate/%.reset.result: FORCE
-	$(call record,pnr-gate reset $* $(call pnr_netlist_kind,$*),poppy sim -nospecify --top tb_gate_reset \
-	  -GBUILD=$(call build_index,$*) --seed 1 rtl/hbl_pkg.sv $(addprefix -v ,$(PNR_CELL_MODELS)) \
-	  $(MACRO_MODELS) $(call pnr_netlist,$*) $(PNR_GATE_TB))
+	$(call record,pnr-gate reset $* $(call pnr_netlist_kind,$*),poppy sim -nospecify \
+	  --top $(basename $(notdir $(call pnr_gate_tb,$*))) \
+	  -GBUILD=$(call build_index,$(patsubst onu_%,%,$*)) --seed 1 $(call pnr_gate_packages,$*) \
+	  $(addprefix -v ,$(PNR_CELL_MODELS)) $(MACRO_MODELS) $(call pnr_netlist,$*) $(call pnr_gate_tb,$*))
 
-# the harness's own file list, with the packages, cell models, macro model,
-# netlist and shim in place of the RTL
+# the harness's own file list, with the cell models, netlist and shim
 $(PNR_OUT)/gate/%.test.result: FORCE
 	@mkdir -p $(@D)/$*
-	@printf '%s\n' $(filter %_pkg.sv,$(shell grep -v '^\s*//' dv/top/files.f)) $(PNR_CELL_MODELS) \
-	  $(MACRO_MODELS) $(call pnr_netlist,$*) $(PNR_GATE_SHIM) dv/top/tb_top.sv > $(@D)/$*/files.f
-	$(call record,pnr-gate test $(PNR_GATE_TEST) $* $(call pnr_netlist_kind,$*),env -u MAKEFLAGS -u MAKELEVEL \
-	  $(MAKE) -f dv/top/top.mk BUILD=$* SIM=$(SIM_TAG) TEST=$(PNR_GATE_TEST) SEED=1 \
+	@printf '%s\n' $(call pnr_gate_sources,$*) $(PNR_CELL_MODELS) $(call pnr_netlist,$*) \
+	  $(call synth_pick,$*,$(PNR_GATE_ONU_SHIM),$(PNR_GATE_SHIM) dv/top/tb_top.sv) > $(@D)/$*/files.f
+	$(call record,pnr-gate test $(call pnr_gate_test,$*) $* $(call pnr_netlist_kind,$*),env -u MAKEFLAGS -u MAKELEVEL \
+	  $(MAKE) -f dv/top/top.mk BUILD=$* SIM=$(SIM_TAG) TEST=$(call pnr_gate_test,$*) SEED=1 \
+	  PLUSARGS='$(call pnr_gate_args,$*)' $(call synth_pick,$*,VERILATOR_EXTRA=-DHBL_GATE) \
 	  TOP_FILES=$(@D)/$*/files.f TOP_BUILD_ROOT=$(@D)/$*/top BUILD_JOBS=2 run)
 
 .DEFAULT_GOAL := $(pnr_default_goal)
