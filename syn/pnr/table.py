@@ -12,6 +12,8 @@ NAMES = {
     "xgpon_w64": "XG-PON W = 64",
     "xgspon_w64": "XGS-PON W = 64",
 }
+# the subsystem hbl_onu in the same builds
+TOPS = {"": "hbl_onu_phy", "onu_": "hbl_onu"}
 COLUMNS = [
     "Build", "Verdict", "Cells", "Registers", "Macros", "Core (µm²)", "Utilization",
     "WC setup / TNS", "WC hold / TNS", "BC setup / TNS", "BC hold / TNS",
@@ -49,7 +51,7 @@ def row(build, record):
         for name in ["WC_setup", "WC_hold", "BC_setup", "BC_hold"]
     ]
     return [
-        NAMES[build], verdict, number(sizes.get("cells")), number(sizes.get("registers")),
+        NAMES[build.removeprefix("onu_")], verdict, number(sizes.get("cells")), number(sizes.get("registers")),
         sizes.get("macros", "missing"), number(areas.get("core_um2")),
         f"{number(areas.get('utilization_pct'), 1)} %", *timing,
         routes.get("drc", "missing"), f"`make pnr PNR_BUILDS={build}`",
@@ -58,17 +60,22 @@ def row(build, record):
 
 def main():
     folder = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
-    rows = []
-    for build in BUILDS:
-        record = folder / f"{build}.result"
-        if record.exists():
-            rows.append(row(build, record))
-        else:
-            rows.append([NAMES[build], "not run"] + [""] * (len(COLUMNS) - 2))
-    print("| " + " | ".join(COLUMNS) + " |")
-    print("|" + "---|" * len(COLUMNS))
-    for cells in rows:
-        print("| " + " | ".join(cells) + " |")
+    for prefix, top in TOPS.items():
+        rows = []
+        for build in BUILDS:
+            record = folder / f"{prefix}{build}.result"
+            if record.exists():
+                rows.append(row(prefix + build, record))
+            else:
+                rows.append([NAMES[build], "not run"] + [""] * (len(COLUMNS) - 2))
+        if prefix:
+            print()
+        print(f"{top}:")
+        print()
+        print("| " + " | ".join(COLUMNS) + " |")
+        print("|" + "---|" * len(COLUMNS))
+        for cells in rows:
+            print("| " + " | ".join(cells) + " |")
 
 
 if __name__ == "__main__":
