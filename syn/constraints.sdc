@@ -57,6 +57,14 @@ set_output_delay -min $apb_out_min -clock pclk $apb_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $line_inputs $apb_inputs]
 set_load 2.0 [concat $line_outputs $apb_outputs]
 
+# A port left out of the lists above would go untimed, so every port but the
+# two clocks must be in them.
+set budgeted [llength [concat $line_inputs $line_outputs $apb_inputs $apb_outputs]]
+set ports [expr {[llength [all_inputs -no_clocks]] + [llength [all_outputs]]}]
+if {$budgeted != $ports} {
+  error "[expr {$ports - $budgeted}] of $ports ports have no input or output delay"
+}
+
 # clock crossings
 
 # The two clocks are asynchronous, so no edge pair of theirs means anything.
