@@ -73,22 +73,24 @@ if {$budgeted != $ports} {
 set_false_path -hold -from [get_clocks clk_line] -to [get_clocks pclk]
 set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk_line]
 
-# APB to line: the request toggle into its synchronizer, the held request bus
-# into the line register file, and the clock-stop force into the clear of its
-# reset synchronizer. The bus is sampled two line edges after the request
-# reaches its first stage, so one line period on both keeps the bus settled
-# before it is taken.
+# APB to line: the request toggle into its synchronizer and the held request
+# bus into the line register file, in the PHY and in the framing sublayer of
+# hbl_onu alike, and the PHY's clock-stop force into the clear of its reset
+# synchronizer. The bus is sampled two line edges after the request reaches
+# its first stage, so one line period on both keeps the bus settled before it
+# is taken.
 set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk_line] $line_period
 
-# line to APB: the acknowledge, heartbeat and interrupt into their
-# synchronizers, and the line reset into the APB reset synchronizers. One line
-# period leaves each first stage nearly a whole APB period to settle.
+# line to APB: the acknowledge, heartbeat and interrupt of each register block
+# into their synchronizers, and the line reset into the APB reset
+# synchronizers. One line period leaves each first stage nearly a whole APB
+# period to settle.
 set_max_delay -ignore_clock_latency -from [get_clocks clk_line] -to [get_clocks pclk] $line_period
 
-# The held response bus reaches prdata through the read mux with no register.
-# It is read no earlier than two APB edges after the acknowledge changes, and
-# it changes only with the acknowledge, so one APB period (with the port's
-# output budget) is the bound.
+# The held response bus of each register block reaches prdata through the
+# read mux with no register. It is read no earlier than two APB edges after
+# the acknowledge changes, and it changes only with the acknowledge, so one
+# APB period (with the port's output budget) is the bound.
 set_max_delay -ignore_clock_latency -from [get_clocks clk_line] -to [get_ports {prdata[*]}] $apb_period
 
 # exceptions
