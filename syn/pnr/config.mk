@@ -33,15 +33,17 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # The core is sized for the macros to stack in one column at its left edge,
 # not by the cells' area. The PHY has six of them at W = 32 and seven at
-# W = 64, and the subsystem three more. Each takes 37.6 um of the column with
-# its halo, so the subsystem's core must be at least 339 um (W = 32) and
-# 376 um (W = 64) high.
+# W = 64, and the subsystem seven more. Each takes 37.6 um of the column with
+# its halo, so the subsystem's core must be at least 489 um (W = 32) and
+# 527 um (W = 64) high. It is made taller than wide so that it can keep
+# most of the PHY's utilization.
 ifneq ($(onu_build),)
-export CORE_UTILIZATION = $(if $(wide_build),21,22)
+export CORE_UTILIZATION = 18
+export CORE_ASPECT_RATIO = 1.6
 else
 export CORE_UTILIZATION = $(if $(wide_build),25,27)
-endif
 export CORE_ASPECT_RATIO = 1
+endif
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
