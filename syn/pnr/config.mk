@@ -53,5 +53,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # timing repair
 
 # Hold is padded to 20 ps, so the fast corner keeps a margin against the
-# difference between the router's parasitics and extraction.
-export HOLD_SLACK_MARGIN = 20
+# difference between the router's parasitics and extraction. In the
+# subsystem's taller core that difference reached 24 ps into the macros'
+# write pins, so it is padded to 40 ps.
+export HOLD_SLACK_MARGIN = $(if $(onu_build),40,20)
