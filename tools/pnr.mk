@@ -141,7 +141,8 @@ $(PNR_OUT)/%.result: FORCE
 	  for name in WC_max WC_min BC_max BC_min; do \
 	    paths=$(call pnr_reports_dir,$*)/pnr_paths_$$name.txt; \
 	    if [ -f $$paths ] && grep -q 'slack (VIOLATED)' $$paths; then \
-	      echo "  worst_$$name $$(grep -m1 '^Startpoint' $$paths | cut -d' ' -f2) -> $$(grep -m1 '^Endpoint' $$paths | cut -d' ' -f2)"; \
+	      echo "  worst_$$name $$(awk '/^Startpoint/ { start = $$2 } /^Endpoint/ { end = $$2 } \
+	        /slack \(VIOLATED\)/ { print start " -> " end " slack " $$1; exit }' $$paths)"; \
 	    fi; \
 	  done; } > $@
 
