@@ -4,7 +4,9 @@
 
 pnr_default_goal := $(.DEFAULT_GOAL)
 
-PNR_BUILDS ?= xgpon_w32 xgspon_w32 xgpon_w64 xgspon_w64
+# the PHY, then the subsystem hbl_onu in the same builds as onu_BUILD
+PNR_BUILDS ?= xgpon_w32 xgspon_w32 xgpon_w64 xgspon_w64 \
+	onu_xgpon_w32 onu_xgspon_w32 onu_xgpon_w64 onu_xgspon_w64
 # OUT comes from the command line here, as the includer sets its default later
 PNR_OUT ?= $(abspath $(or $(OUT),build)/pnr)
 PNR_CONFIG ?= syn/pnr/config.mk
@@ -12,7 +14,7 @@ PNR_FLOW_HOME ?= $(SYNTH_FLOW_HOME)
 PNR_EXE ?= $(shell command -v laypnr)
 NUM_CORES ?= 2
 PNR_EQ_WALL ?= 1800
-PNR_TOP := $(SYNTH_TOP)
+pnr_top = $(call synth_pick,$(1),$(SYNTH_ONU_TOP),$(SYNTH_TOP))
 PNR_CLOCKS := clk_line pclk
 pnr_comma := ,
 define pnr_newline
@@ -43,9 +45,12 @@ pnr_route_report_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(
 	RUN_LOG_NAME_STEM=pnr_route_report run
 
 # the reference is the build's RTL with the macro as a library cell
-pnr_ref_command = gatesyn ref --top $(SYNTH_TOP) -GBUILD=$(call build_index,$(1)) \
+pnr_ref_command = gatesyn ref --top $(call pnr_top,$(1)) \
+	-GBUILD=$(call build_index,$(patsubst onu_%,%,$(1))) \
 	--lib $(lastword $(SYNTH_LIBS)) -o $(PNR_OUT)/$(1)/eq/in/ref.v \
-	--findings $(PNR_OUT)/$(1)/eq/in/ref.found -F $(SYNTH_RTL_LIST) $(SYNTH_WRAPPER)
+	--findings $(PNR_OUT)/$(1)/eq/in/ref.found \
+	-F $(call synth_pick,$(1),$(SYNTH_ONU_RTL_LIST),$(SYNTH_RTL_LIST)) \
+	$(call synth_pick,$(1),$(SYNTH_ONU_WRAPPER),$(SYNTH_WRAPPER))
 
 # mode replace: every power-up of the routed netlist must act as one of the
 # RTL, so registers that no reset sets need no assumption. With two clocks the
@@ -54,8 +59,8 @@ define pnr_eq_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(PNR_TOP)'
-verilog_design2_top: '$(PNR_TOP)'
+verilog_design1_top: '$(call pnr_top,$(1))'
+verilog_design2_top: '$(call pnr_top,$(1))'
 liberty_files: [$(call pnr_quoted,$(SYNTH_LIBS))]
 coarse_cells: true
 golden_x: free
@@ -109,7 +114,7 @@ $(PNR_OUT)/%.result: FORCE
 	  eq_start=$$(date +%s); \
 	  cp $(call pnr_results_dir,$*)/6_final.v $(PNR_OUT)/$*/eq/in/net.v; \
 	  cp -r $(PNR_OUT)/$*/synth/stages $(PNR_OUT)/$*/eq/in/stages; \
-	  printf '%b\n' "$(subst $(pnr_newline),\n,$(pnr_eq_job))" > $(PNR_OUT)/$*/eq/job.yaml; \
+	  printf '%b\n' "$(subst $(pnr_newline),\n,$(call pnr_eq_job,$*))" > $(PNR_OUT)/$*/eq/job.yaml; \
 	  if $(call pnr_ref_command,$*) > $(PNR_OUT)/$*/ref.log 2>&1 \
 	     && (cd $(PNR_OUT)/$*/eq && eqcheck --config job.yaml) > $(PNR_OUT)/$*/eq.log 2>&1; then \
 	    equivalence=equivalent; \
@@ -136,22 +141,38 @@ $(PNR_OUT)/%.result: FORCE
 	  for name in WC_max WC_min BC_max BC_min; do \
 	    paths=$(call pnr_reports_dir,$*)/pnr_paths_$$name.txt; \
 	    if [ -f $$paths ] && grep -q 'slack (VIOLATED)' $$paths; then \
-	      echo "  worst_$$name $$(grep -m1 '^Startpoint' $$paths | cut -d' ' -f2) -> $$(grep -m1 '^Endpoint' $$paths | cut -d' ' -f2)"; \
+	      echo "  worst_$$name $$(awk '/^Startpoint/ { start = $$2 } /^Endpoint/ { end = $$2 } \
+	        /slack \(VIOLATED\)/ { print start " -> " end " slack " $$1; exit }' $$paths)"; \
 	    fi; \
 	  done; } > $@
 
 # Each build's netlist in Poppy: from unknown state through reset with the
 # kit's cell models and no timing, then one top-level harness test with the
 # netlist in place of the RTL top. The routed netlist is taken where it
-# exists, else the build is synthesized as make synth does it.
+# exists, else the build is synthesized as make synth does it. The subsystem
+# builds take testbenches, a shim and a test of their own, and their harness
+# is built with HBL_GATE, which puts the shim in place of hbl_onu.
 PNR_GATE_TB ?= dv/gate/tb_gate_reset.sv
 PNR_GATE_SHIM ?= dv/gate/hbl_onu_phy_gate.sv
 PNR_GATE_TEST ?= irq
+PNR_GATE_ARGS ?=
+PNR_GATE_ONU_TB ?= dv/gate/tb_onu_gate_reset.sv
+PNR_GATE_ONU_SHIM ?= dv/gate/hbl_onu_gate.sv
+PNR_GATE_ONU_TEST ?= onu_us_random
+PNR_GATE_ONU_ARGS ?= +frames=4
 PNR_CELL_MODELS ?= $(wildcard $(PNR_FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(PNR_FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 pnr_routed = $(call pnr_results_dir,$(1))/6_final.v
 pnr_netlist = $(if $(wildcard $(call pnr_routed,$(1))),$(call pnr_routed,$(1)),$(abspath $(SYNTH_OUT))/$(1)/synth.v)
 pnr_netlist_kind = $(if $(wildcard $(call pnr_routed,$(1))),routed,synthesized)
+pnr_gate_tb = $(call synth_pick,$(1),$(PNR_GATE_ONU_TB),$(PNR_GATE_TB))
+pnr_gate_test = $(call synth_pick,$(1),$(PNR_GATE_ONU_TEST),$(PNR_GATE_TEST))
+pnr_gate_args = $(call synth_pick,$(1),$(PNR_GATE_ONU_ARGS),$(PNR_GATE_ARGS))
+pnr_gate_packages = rtl/hbl_pkg.sv $(call synth_pick,$(1),rtl/hbl_xgtc_pkg.sv)
+# the PHY's harness takes the packages alone beside the netlist, and the
+# subsystem's the whole RTL for the copy that gives the link taps
+pnr_gate_sources = $(call synth_pick,$(1),$(shell grep -v '^\s*//' dv/onu/files.f),\
+	$(filter %_pkg.sv,$(shell grep -v '^\s*//' dv/top/files.f)) $(MACRO_MODELS))
 PNR_GATE_RESULTS := $(foreach b,$(PNR_BUILDS),$(PNR_OUT)/gate/$(b).reset.result $(PNR_OUT)/gate/$(b).test.result)
 
 .PHONY: pnr-gate
@@ -164,18 +185,19 @@ $(foreach b,$(PNR_BUILDS),$(if $(wildcard $(call pnr_routed,$(b))),,\
   $(eval $(PNR_OUT)/gate/$(b).reset.result $(PNR_OUT)/gate/$(b).test.result: $(SYNTH_OUT)/$(b).result)))
 
 $(PNR_OUT)/gate/%.reset.result: FORCE
-	$(call record,pnr-gate reset $* $(call pnr_netlist_kind,$*),poppy sim -nospecify --top tb_gate_reset \
-	  -GBUILD=$(call build_index,$*) --seed 1 rtl/hbl_pkg.sv $(addprefix -v ,$(PNR_CELL_MODELS)) \
-	  $(MACRO_MODELS) $(call pnr_netlist,$*) $(PNR_GATE_TB))
+	$(call record,pnr-gate reset $* $(call pnr_netlist_kind,$*),poppy sim -nospecify \
+	  --top $(basename $(notdir $(call pnr_gate_tb,$*))) \
+	  -GBUILD=$(call build_index,$(patsubst onu_%,%,$*)) --seed 1 $(call pnr_gate_packages,$*) \
+	  $(addprefix -v ,$(PNR_CELL_MODELS)) $(MACRO_MODELS) $(call pnr_netlist,$*) $(call pnr_gate_tb,$*))
 
-# the harness's own file list, with the packages, cell models, macro model,
-# netlist and shim in place of the RTL
+# the harness's own file list, with the cell models, netlist and shim
 $(PNR_OUT)/gate/%.test.result: FORCE
 	@mkdir -p $(@D)/$*
-	@printf '%s\n' $(filter %_pkg.sv,$(shell grep -v '^\s*//' dv/top/files.f)) $(PNR_CELL_MODELS) \
-	  $(MACRO_MODELS) $(call pnr_netlist,$*) $(PNR_GATE_SHIM) dv/top/tb_top.sv > $(@D)/$*/files.f
-	$(call record,pnr-gate test $(PNR_GATE_TEST) $* $(call pnr_netlist_kind,$*),env -u MAKEFLAGS -u MAKELEVEL \
-	  $(MAKE) -f dv/top/top.mk BUILD=$* SIM=$(SIM_TAG) TEST=$(PNR_GATE_TEST) SEED=1 \
+	@printf '%s\n' $(call pnr_gate_sources,$*) $(PNR_CELL_MODELS) $(call pnr_netlist,$*) \
+	  $(call synth_pick,$*,$(PNR_GATE_ONU_SHIM),$(PNR_GATE_SHIM) dv/top/tb_top.sv) > $(@D)/$*/files.f
+	$(call record,pnr-gate test $(call pnr_gate_test,$*) $* $(call pnr_netlist_kind,$*),env -u MAKEFLAGS -u MAKELEVEL \
+	  $(MAKE) -f dv/top/top.mk BUILD=$* SIM=$(SIM_TAG) TEST=$(call pnr_gate_test,$*) SEED=1 \
+	  PLUSARGS='$(call pnr_gate_args,$*)' $(call synth_pick,$*,VERILATOR_EXTRA=-DHBL_GATE) \
 	  TOP_FILES=$(@D)/$*/files.f TOP_BUILD_ROOT=$(@D)/$*/top BUILD_JOBS=2 run)
 
 .DEFAULT_GOAL := $(pnr_default_goal)
