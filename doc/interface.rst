@@ -14,6 +14,12 @@ preamble, delimiter, RS(248,232) parity and scrambling. A time-of-day unit
 keeps the local time, drives a 1PPS output and timestamps the arrival of a
 programmed superframe.
 
+The subsystem top ``hbl_onu`` joins the PHY to the XGTC framing sublayer
+``hbl_xgtc``, which parses the delivered XGTC frame, delivers the XGEM frames
+of enabled ports, turns the bandwidth map into the PHY's grants and builds
+the content of every issued burst from an SDU source. It is specified in
+the chapters from "Subsystem hbl_onu" on. The PHY can be used alone.
+
 Builds and parameters
 ---------------------
 

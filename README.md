@@ -20,11 +20,12 @@ frames of enabled ports on an AXI4-Stream master, turns the bandwidth map
 into the PHY's grants and builds the XGTC content of every issued burst
 from the SDU source. Each block has its own APB4 register file.
 
-This is release 1.1. The `ID` registers read the block identifiers 0x4842
-(`hbl_onu_phy`) and 0x4858 (`hbl_xgtc`) with the release number 1.1.0, and
-`BUILD` reads the configuration the PHY was built with. Release 1.1 adds
-the framing sublayer and `hbl_onu`, and the start reference of the PHY's
-grant descriptor, which leaves the PHY as in release 1.0.1 while it is 0.
+The `ID` registers read the block identifiers 0x4842 (`hbl_onu_phy`) and
+0x4858 (`hbl_xgtc`) with the release number 1.1.0, and `BUILD` reads the
+configuration the PHY was built with. Release 1.1 adds the framing
+sublayer and `hbl_onu`, and the start reference of the PHY's grant
+descriptor, which leaves the PHY as in release 1.0.1 while it is 0. Its
+closure is not complete, as the first item under known issues says.
 
 The PHY:
 
@@ -350,16 +351,20 @@ at its endpoints with an ideal clock, in ps:
 | framing registers, line side | 421 | 3,494 | 436 | 3,523 |
 | framing registers, APB side | 3,056 | 6,081 | 3,056 | 6,199 |
 
-The whole block of each build is laid out from one flow configuration
+Each top is laid out whole in each build from one flow configuration
 (`syn/pnr/config.mk`, which takes the build) and the top's constraints
 (`syn/constraints.sdc`), on ASAP7 with the slow (WC) and fast (BC) corners,
 the line clock at 311.04 MHz (W = 32) or 155.52 MHz (W = 64) and the APB
 clock at 100 MHz asynchronous to it. Every port has a minimum and a maximum
-delay. The register-file macros are placed in one column at the left edge
-of the core by `syn/pnr/macro_place.tcl`, which sets the utilization.
-Slack and total negative slack are in ps, after extraction of the routed
-parasitics, and `syn/pnr/table.py` prints the table from the records of
-`make pnr`:
+delay, and a port left without one stops synthesis and layout. The
+register-file macros are placed in one column at the left edge of the core
+by `syn/pnr/macro_place.tcl`, and the core of `hbl_onu` is taller than wide
+so that its 13 or 14 macros fit in that column. Slack and total negative
+slack are in ps, after extraction of the routed parasitics, and
+`syn/pnr/table.py` prints the tables from the records of `make pnr`.
+
+`hbl_onu_phy`, release 1.0.1's PHY (commit 68edfc0, before the start
+reference was added, not rerun since):
 
 | Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -368,24 +373,40 @@ parasitics, and `syn/pnr/table.py` prints the table from the records of
 | XG-PON W = 64 | PASS | 127,860 | 18,963 | 7 | 76,188 | 26.5 % | 3,075.3 / 0.0 | 48.6 / 0.0 | 3,675.1 / 0.0 | 16.8 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
 | XGS-PON W = 64 | PASS | 126,325 | 18,838 | 7 | 74,572 | 26.6 % | 3,207.0 / 0.0 | 56.1 / 0.0 | 3,675.9 / 0.0 | 12.3 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
 
-In every build each routed netlist is proved equal to its RTL, and `make
-pnr-gate` starts it from unknown state with every control output known
-after reset and passes the harness test `irq`. The flow pads hold to a
-margin of 20 ps on the global route, which leaves at least 12 ps of hold
-slack at the fast corner after extraction, on top of the constraints' 20 ps
-hold uncertainty. Recovery and removal of every register on the
-synchronized line and APB resets are timed at both corners after placement
-(worst removal slack 21.1 ps at BC). The two stages of each reset
-synchronizer, which take the raw `rst_line_n` and `presetn`, stay untimed,
-because those resets are asserted asynchronously and released through the
-stages themselves. Each clock crossing (the held request bus of the register
+`hbl_onu`, the RTL of commit e5a4413:
+
+| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| XG-PON W = 32 | PASS | 214,258 | 38,504 | 13 | 163,140 | 20.6 % | 881.4 / 0.0 | 70.7 / 0.0 | 1,963.9 / 0.0 | 23.3 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w32` |
+| XGS-PON W = 32 | PASS | 214,707 | 38,390 | 13 | 161,568 | 20.8 % | 915.1 / 0.0 | 78.7 / 0.0 | 1,904.4 / 0.0 | 20.5 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w32` |
+| XG-PON W = 64 | PASS | 219,662 | 41,523 | 14 | 189,156 | 19.1 % | 3,015.3 / 0.0 | 50.7 / 0.0 | 3,616.2 / 0.0 | 6.0 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
+| XGS-PON W = 64 | PASS | 251,182 | 41,403 | 14 | 187,644 | 20.4 % | 3,203.3 / 0.0 | 73.2 / 0.0 | 3,652.1 / 0.0 | 22.4 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
+
+In every build of both tops each routed netlist is proved equal to its
+RTL, and `make pnr-gate` starts it from unknown state with every control
+output known after reset and passes one harness test: `irq` for the PHY,
+and for `hbl_onu` a four-frame run of `onu_us_random`, which takes
+downstream frames through the parser, bandwidth map and XGEM delineation
+and upstream bursts through the framer and the model's OLT receiver. In the
+gate-level run of `hbl_onu` the netlist drives every port, and the link
+monitor taps that the upstream checks read inside the block come from an
+RTL copy of `hbl_onu` on the same inputs, as the flat netlist keeps no
+hierarchy. The flow pads hold to a margin of 20 ps (40 ps in `hbl_onu`) on
+the global route, which leaves at least 6 ps of hold slack at the fast
+corner after extraction, on top of the constraints' 20 ps hold
+uncertainty. Recovery and removal of every register on the synchronized
+line and APB resets are timed at both corners after placement (worst
+removal slack 18.7 ps at BC). The two stages of each reset synchronizer,
+which take the raw `rst_line_n` and `presetn`, stay untimed, because those
+resets are asserted asynchronously and released through the stages
+themselves. Each clock crossing (the held request bus of each register
 handshake and every synchronizer input) is bounded by a data-path-only
 maximum delay of one line period, the held response bus into `prdata` by
 one APB period, and the clock-stop force into `tx_en` is a false path, each
-with its reason in the constraints. The flow's KLayout step merges the GDS, in which each
-register-file macro, which has LEF and Liberty views only, is an empty cell.
-No sign-off DRC beyond the router's checks and no LVS are run, as the flow
-has none for this PDK.
+with its reason in the constraints. The flow's KLayout step merges the
+GDS, in which each register-file macro, which has LEF and Liberty views
+only, is an empty cell. No sign-off DRC beyond the router's checks and no
+LVS are run, as the flow has none for this PDK.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
@@ -486,6 +507,14 @@ about 100 CPU-seconds in each Verilator harness build.
 
 ## Known issues
 
+- Release 1.1 is not closed yet. Its two-job CI run has not been measured
+  (see CI time), the layout figures of `hbl_onu_phy` are those of release
+  1.0.1's PHY, and the two W = 64 layouts of `hbl_onu` were not made from
+  the committed flow configuration: `onu_xgpon_w64` with a hold margin of
+  20 ps, and `onu_xgspon_w64` with the change to 40 ps taken from its
+  global route on. Both passed every check of `make pnr` and `make
+  pnr-gate`, and `make pnr PNR_BUILDS='onu_xgpon_w64 onu_xgspon_w64'`
+  makes them again from the committed configuration.
 - CI misses its target of 60 minutes on two cores. Release 1.0.1's
   two-job run took 92 minutes, after two attempts at the target. The
   framing sublayer's tests, harness builds and proofs now take about 3,560
