@@ -257,7 +257,7 @@ commits given under CI time.
 | StartTime 0, 1 and near the frame end at 0, 1, 2 and 255 repeats with the start reference, first bit after the delimiter at 32 StartTime | passed, both builds | passed, both builds | `make test ONLY='onu_start_ref_% us_start_ref_%'` |
 | serial-number grants with the random delay, every response sent and descrambled with the received StartTime | passed, both builds | passed, both builds | `make test ONLY='onu_random_delay_%'` |
 | the PHY's throughput (20 frames with 16 errors in every codeword), lock (eight random bit offsets in each mode, three decoys a frame, 20 frames of four to eight decoys) and timestamp targets through `hbl_onu`, checked at its ports and registers | passed, both builds | passed, both builds | `make test ONLY='onu_phy_targets_% onu_lock_% onu_decoys_% onu_tod_capture_%'` |
-| lock from every bit offset in both modes and 200 frames of four to eight decoys through `hbl_onu`, run once by hand with the lines of `onu_lock_offsets_*` and `onu_decoys_dense_*` set to every offset and 200 frames | LOCKFULL_32 | LOCKFULL_64 | `make test ONLY='onu_lock_% onu_decoys_dense_%'` with those lines |
+| lock from every bit offset in both modes (32 or 64 syncs a run, each at the second PSync) and 200 frames of four to eight decoys through `hbl_onu`, run once by hand on this RTL with the lines of `onu_lock_offsets_*` and `onu_decoys_dense_*` set to every offset and 200 frames | passed, both builds; 200 frames at XG-PON: 10 locks, as the oracle, no counter past the oracle's | passed, both builds; 200 frames at XGS-PON: 10 locks, as the oracle, no counter past the oracle's | `make test ONLY='onu_lock_% onu_decoys_dense_%'` with those lines |
 | the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | BURSTS_XG32 | BURSTS_XG64 | `make test ONLY='onu_us_timing_%'` |
 | planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 83 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
@@ -379,8 +379,8 @@ reference was added, not rerun since):
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | XG-PON W = 32 | PASS | 214,258 | 38,504 | 13 | 163,140 | 20.6 % | 881.4 / 0.0 | 70.7 / 0.0 | 1,963.9 / 0.0 | 23.3 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w32` |
 | XGS-PON W = 32 | PASS | 214,707 | 38,390 | 13 | 161,568 | 20.8 % | 915.1 / 0.0 | 78.7 / 0.0 | 1,904.4 / 0.0 | 20.5 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w32` |
-| XG-PON W = 64 | PASS | 219,662 | 41,523 | 14 | 189,156 | 19.1 % | 3,015.3 / 0.0 | 50.7 / 0.0 | 3,616.2 / 0.0 | 6.0 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
-| XGS-PON W = 64 | PASS | 251,182 | 41,403 | 14 | 187,644 | 20.4 % | 3,203.3 / 0.0 | 73.2 / 0.0 | 3,652.1 / 0.0 | 22.4 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
+| XG-PON W = 64 | PASS | 251,370 | 41,523 | 14 | 189,156 | 20.4 % | 2,981.8 / 0.0 | 83.6 / 0.0 | 3,616.8 / 0.0 | 23.7 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
+| XGS-PON W = 64 | PASS | 250,210 | 41,403 | 14 | 187,644 | 20.4 % | 3,204.4 / 0.0 | 76.3 / 0.0 | 3,650.9 / 0.0 | 24.4 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
 
 In every build of both tops each routed netlist is proved equal to its
 RTL, and `make pnr-gate` starts it from unknown state with every control
@@ -392,11 +392,11 @@ gate-level run of `hbl_onu` the netlist drives every port, and the link
 monitor taps that the upstream checks read inside the block come from an
 RTL copy of `hbl_onu` on the same inputs, as the flat netlist keeps no
 hierarchy. The flow pads hold to a margin of 20 ps (40 ps in `hbl_onu`) on
-the global route, which leaves at least 6 ps of hold slack at the fast
+the global route, which leaves at least 12 ps of hold slack at the fast
 corner after extraction, on top of the constraints' 20 ps hold
 uncertainty. Recovery and removal of every register on the synchronized
 line and APB resets are timed at both corners after placement (worst
-removal slack 18.7 ps at BC). The two stages of each reset synchronizer,
+removal slack 21.1 ps at BC). The two stages of each reset synchronizer,
 which take the raw `rst_line_n` and `presetn`, stay untimed, because those
 resets are asserted asynchronously and released through the stages
 themselves. Each clock crossing (the held request bus of each register
@@ -508,13 +508,8 @@ about 100 CPU-seconds in each Verilator harness build.
 ## Known issues
 
 - Release 1.1 is not closed yet. Its two-job CI run has not been measured
-  (see CI time), the layout figures of `hbl_onu_phy` are those of release
-  1.0.1's PHY, and the two W = 64 layouts of `hbl_onu` were not made from
-  the committed flow configuration: `onu_xgpon_w64` with a hold margin of
-  20 ps, and `onu_xgspon_w64` with the change to 40 ps taken from its
-  global route on. Both passed every check of `make pnr` and `make
-  pnr-gate`, and `make pnr PNR_BUILDS='onu_xgpon_w64 onu_xgspon_w64'`
-  makes them again from the committed configuration.
+  (see CI time), and the layout figures of `hbl_onu_phy` are those of
+  release 1.0.1's PHY, not rerun on the PHY of this release.
 - CI misses its target of 60 minutes on two cores. Release 1.0.1's
   two-job run took 92 minutes, after two attempts at the target. The
   framing sublayer's tests, harness builds and proofs now take about 3,560
@@ -642,5 +637,16 @@ about 100 CPU-seconds in each Verilator harness build.
   measured results). The throughput target is checked through the framing
   sublayer's acceptance of every frame and the PHY's counters
   (`onu_phy_targets_*`).
+- The gate-level test of `hbl_onu` (`onu_us_random` for four frames) sends
+  idle XGEM frames downstream, so no netlist has delivered an XGEM frame
+  of an enabled port. The link monitor taps of that run come from an RTL
+  copy of `hbl_onu` beside the netlist, which the upstream checks read.
+- The framer's queue of byte totals waiting for their burst's outcome holds
+  512 allocations (the allocation queue rounded up to a power of two), so
+  it never fills, at the cost of four register-file macros. Synthesis
+  estimates `hbl_onu` at W = 32 with 2 ps (XG-PON, the grant scheduler's
+  flush into its burst register) and 13 ps (XGS-PON, the framer's verdict
+  pointer into the allocation queue). The layouts meet the clock with more
+  than 800 ps there, and no retiming was made.
 - The moved start of a `start_ref` grant is tested against the minimum
   burst spacing to the word, not to the bit.
