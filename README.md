@@ -258,11 +258,11 @@ commits given under CI time.
 | serial-number grants with the random delay, every response sent and descrambled with the received StartTime | passed, both builds | passed, both builds | `make test ONLY='onu_random_delay_%'` |
 | the PHY's throughput (20 frames with 16 errors in every codeword), lock (eight random bit offsets in each mode, three decoys a frame, 20 frames of four to eight decoys) and timestamp targets through `hbl_onu`, checked at its ports and registers | passed, both builds | passed, both builds | `make test ONLY='onu_phy_targets_% onu_lock_% onu_decoys_% onu_tod_capture_%'` |
 | lock from every bit offset in both modes (32 or 64 syncs a run, each at the second PSync) and 200 frames of four to eight decoys through `hbl_onu`, run once by hand on this RTL with the lines of `onu_lock_offsets_*` and `onu_decoys_dense_*` set to every offset and 200 frames | passed, both builds; 200 frames at XG-PON: 10 locks, as the oracle, no counter past the oracle's | passed, both builds; 200 frames at XGS-PON: 10 locks, as the oracle, no counter past the oracle's | `make test ONLY='onu_lock_% onu_decoys_dense_%'` with those lines |
-| the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | BURSTS_XG32 | BURSTS_XG64 | `make test ONLY='onu_us_timing_%'` |
-| planted faults (the 88 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 14 of them in the framing sublayer), each run against its unit testbench in the simulator | 83 killed, 3 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
+| the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | exact for every issued burst: XG-PON 9,487 of 9,487, XGS-PON 9,490 of 9,490 (the rest rejected as LATE or OVERLAP, as predicted) | exact for every issued burst: XG-PON 9,487 of 9,487, XGS-PON 9,490 of 9,490 | `make test ONLY='onu_us_timing_%'` |
+| planted faults (the 106 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 32 of them in the framing sublayer and the two tops), each run against its test in the simulator (a unit testbench, or `onu_start_ref_xgspon_w64` for the tops) | 99 killed, 5 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`, `M121.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
-| RTL line and branch coverage over the unit testbenches, and the test plan's cover points over them and the 35 tests of `dv/tests_coverage.list` (framing sublayer included) | 99.4 % of line points (1,134 of 1,141), 99.7 % of branch points (1,310 of 1,314), 319 of 319 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
+| RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` also on its own, and the test plan's cover points over them and the other tests of that list | 99.5 % of line points (1,142 of 1,148), 99.7 % of branch points (1,334 of 1,338); framing sublayer and `hbl_onu` 99.0 % (309 of 312) and 99.5 % (555 of 558); 361 of 361 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue), measured on release 1.0's RTL and not rerun on 1.0.1 | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
@@ -414,116 +414,63 @@ and `make coverage` can also be run on their own.
 
 ### CI time
 
-On eight cores `.ci/run` of commit 4bbc4e5 (a clean clone, CI=true, an
-empty HOME and no compiler cache carried over, with the machine otherwise
-idle) ended with 548 passed and 0 failed in 25.9 minutes (1,553 s). Later
-commits change only the README.
+On eight cores `.ci/run` of commit c1b411e (a clean clone, CI=true, an
+empty HOME and no compiler cache carried over) ended with 629 passed and 0
+failed in 42.3 minutes (2,537 s). Two layouts and their gate-level runs
+shared the machine for the first quarter hour of the run. Later commits
+change only the README, the specification's introduction and the tools
+README.
 
-The checks of that run take about 12,000 CPU-seconds, read from the
-processor times that every test, harness and proof log ends with: 4,590 in
-plain Verilator runs (295), 1,390 in the Verilator runs of the unit
-testbenches with coverage (50), 1,930 in the simulator (128 runs), 2,980 in
-the 18 harness builds, 140 in the model-check scripts, about 520 in the
-proofs, and the rest in the planted faults, lint and elaboration. Of these,
-the framing sublayer's tests, harness builds and proofs take about 3,560
-(its unit testbenches and the `hbl_onu` tests 1,330 in plain Verilator
-runs, 460 in the coverage runs and 450 in the simulator, the eight
-`hbl_onu` harness builds 1,150, and its proofs 170), against 1,380 in
-release 1.0.1. Against the 10,900 CPU-seconds
-of release 1.0.1, whose two-job run (`JOBS=2`, pinned to two cores with
-`taskset`, of commit ae4b95d) took 92.2 minutes, this puts a two-job run
-at about 102 minutes. The two-job run has not been measured on this
-commit.
+The checks of that run take about 18,000 CPU-seconds, read from the
+processor times that every test, harness and proof log ends with: 8,340 in
+plain Verilator runs (375), 1,770 in the Verilator runs with coverage (51),
+2,450 in the simulator (128 runs), 3,340 in the 19 harness builds, 150 in
+the model-check scripts, 660 in the proofs, about 310 in the planted
+faults' runs and about 360 in the equivalence proof of M121, and the rest
+in lint and elaboration. The `hbl_onu` tests and harness builds take about
+6,500 of them, the four 10,000-grant runs `onu_us_timing_*` 1,280 alone.
+Release 1.0.1's two-job run (`JOBS=2`, pinned to two cores with `taskset`,
+of commit ae4b95d) took 92.2 minutes for 10,900 CPU-seconds. At that rate
+a two-job run of this commit would take about 150 minutes, over the 120
+minutes allowed for a CI run. It has not been measured.
 
-The release 1.0.1 cuts stay in place: the coverage runs leave the
+The cuts in place keep every check: the coverage runs leave the
 Galois-field counters of the packages uninstrumented, the unit testbenches
-alone give the line and branch figures, harness builds start longest
-first, the eight longest simulator runs at W = 32 whose kind also runs at
-W = 64 are left to `make test-all` (named under Build and test), and the
-Python checks build the HEC code on a field computed in Python.
-
-Two later cuts keep every check. The harness's own sources (the tests,
-their environments and the cover points) are compiled at -O1
-(`HARNESS_OPT` in `dv/top/top.mk`), and the generated model and the model
-sources stay at -O2. The simulator's harness builds compile all their
-sources at -O1. In the two Verilator runs profiled (`ds_throughput` and
-`us_random` at XGS-PON W = 64), the generated model took 81 % and 87 %
-of the processor time, the assertion-control query of the Verilator runtime
-6 % and 8 %, the model sources 6 % and 1 %, and the harness's own sources
-4 % and 1 %. `delivered_reedsolo` now reads the codeword dump that the
-`ds_uncorrectable` run of the test list writes, and makes its own run only
-where that run is missing, failed or older than the harness.
-
-The figures below are processor times from the logs, taken on the
-development machine beside other work (a load of 8 to 20 on eight cores),
-so they are higher than those of an idle CI run. Each pair of builds ran at
-the same time, one job each, except the Verilator builds of
-`onu_xgspon_w64`, which ran one after the other.
-
-| Change | Measured on | Before (CPU-s) | After (CPU-s) |
-|---|---|---|---|
-| own sources at -O1 | Verilator harness build of `xgspon_w64` | 287 | 257 |
-| own sources at -O1 | own sources of the Verilator harness of `onu_xgspon_w64` | 68 | 47 |
-| harness at -O1 | simulator harness build of `xgspon_w64` | 164 | 115 |
-| harness at -O1 | simulator harness build of `onu_xgspon_w64` | 93 | 66 |
-| the test's own dump | `delivered_reedsolo` | 38 | 33 |
-
-The compiler cache gives the second Verilator harness build of a width
-the own sources, the model sources and the runtime of the first. With the
-cache filled by the `xgspon_w64` build, the `xgpon_w64` build took 159
-CPU-seconds instead of 287, and 32 of its 40 compiles came from the cache.
-The cut therefore counts once for each width of the PHY and of `hbl_onu`
-in Verilator, and for each of the four simulator harness builds of the
-shipped builds in CI. The parameter-range builds were compiled at -O1
-before. At these figures the
-cuts save about 270 CPU-seconds, far short of the 2,500 that would keep a
-two-job run near 100 minutes with the tests being added.
-Tests ran as fast on the new builds. Run in pairs at the same time, four
-PHY tests took 41.8 s against 43.9 s at -O2 and five `hbl_onu` tests
-165.6 s against 169.9 s. Three simulator runs, one build after the other,
-took 115 s against 123 s.
-
-These were tried and not taken:
-
-- The own sources at -O0 halve their compile time, but `ds_throughput` ran
-  45 % longer and `us_random` 24 % longer.
-- The simulator's harness at -O0 builds in 86 CPU-seconds instead of 158,
-  but three of its runs took 16 % longer.
-- The Verilator runtime at -O3 cut the assertion-control query from 7.0 %
-  to 5.8 % of a run, less than the spread of the run times.
-
-No simulator run was moved out of CI. No two simulator runs in CI share a
-build and a test. The 13 simulator runs of the parameter-range builds stay,
-because each elaborates the assertions with a grant count, delay-frame
-count, profile count or PSync distance that no other simulator run uses,
-so none repeats another CI run.
-
-With the 1,500 to 2,500 CPU-seconds of the tests being added, CI comes to
-about 13,200 to 14,200 CPU-seconds. At release 1.0.1's rate of 118
-CPU-seconds a minute this is 112 to 121 minutes for a two-job run, an
-estimate that has not been measured and may exceed the limit. The largest
-items left are the runs of the generated model and its compile at -O2,
-about 100 CPU-seconds in each Verilator harness build.
+alone give the line and branch figures of the PHY, the coverage build of
+`hbl_onu` instruments the framing sublayer's files only, harness builds
+start longest first, the eight longest simulator runs at W = 32 whose kind
+also runs at W = 64 are left to `make test-all` (named under Build and
+test), the Python checks build the HEC code on a field computed in Python,
+`delivered_reedsolo` reads the codeword dump of the `ds_uncorrectable` run
+of the test list, and the harness's own sources (tests, environments and
+cover points) are compiled at -O1 (`HARNESS_OPT` in `dv/top/top.mk`) while
+the generated model and the model sources stay at -O2. In two profiled
+Verilator runs the generated model took 81 % and 87 % of the processor
+time and the assertion-control query of the Verilator runtime 6 % and 8 %.
+Compiling the harness's own sources at -O0 made runs up to 45 % longer,
+the simulator's harness at -O0 16 %, and the runtime at -O3 gained less
+than the spread of the run times, so none was taken.
 
 ## Known issues
 
 - Release 1.1 is not closed yet. Its two-job CI run has not been measured
   (see CI time), and the layout figures of `hbl_onu_phy` are those of
   release 1.0.1's PHY, not rerun on the PHY of this release.
-- CI misses its target of 60 minutes on two cores. Release 1.0.1's
-  two-job run took 92 minutes, after two attempts at the target. The
-  framing sublayer's tests, harness builds and proofs now take about 3,560
-  of 12,000 CPU-seconds, which puts a two-job run at about 102 minutes (see CI time,
-  estimated, not measured), inside the 120-minute limit of a CI run but not
-  well inside it. The next cuts that keep every check: the simulator's
-  top-level runs cost three to six times their Verilator runs (the 13
-  simulator runs of the parameter-range builds and their two harness
-  builds take about 430 CPU-seconds), the 18 harness builds take about
-  3,000 CPU-seconds, and `delivered_reedsolo` reruns `ds_uncorrectable` with
-  a dump where it could read the test's own. Why a coverage run cost five
-  to nine times a plain one was measured in release 1.0.1: 92,000 of the
-  105,000 counter increments of the coverage harness went to points in
-  package functions, which Verilator never writes to the data.
+- A two-job CI run is estimated at about 150 minutes (see CI time), over
+  the 120 minutes allowed for a CI run, so CI on a two-core machine would
+  time out until it is cut; release 1.0.1's run took 92 minutes and missed
+  its target of 60 after two attempts. The largest items that a cut could
+  take without dropping a check are the four 10,000-grant runs through
+  `hbl_onu` (about 1,280 CPU-seconds, which repeat the PHY's own
+  `us_random_*` target through the framing sublayer), the simulator's
+  top-level runs, which cost three to six times their Verilator runs (about
+  2,450 CPU-seconds in all), and the 19 harness builds (about 3,340), of
+  which the four parameter-range builds could reuse the compiled sources
+  of the shipped build of their width if the harness took the
+  configuration at run time. Why a coverage run cost five to nine times a
+  plain one was measured in release 1.0.1: 92,000 of the 105,000 counter
+  increments of the coverage harness went to points in package functions,
+  which Verilator never writes to the data.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
