@@ -53,6 +53,44 @@ package hbl_xgtc_pkg;
     return (cfg.mode == hbl_pkg::HBL_XGPON) ? XGTC_WORDS : XGTC_WORDS - 1;
   endfunction
 
+  // XGEM decryption
+
+  localparam int unsigned AES_BLOCK_BITS = 128;
+  localparam int unsigned AES_KEY_BITS = 128;
+  localparam int unsigned AES_BLOCK_BYTES = AES_BLOCK_BITS / 8;
+  localparam int unsigned AES_LATENCY = 11;
+  localparam int unsigned XGEM_DECRYPT_LATENCY = AES_LATENCY + 1;
+  localparam int unsigned CTR_SFC_BITS = 50;
+  localparam int unsigned IFC_BITS = 14;
+  localparam int unsigned KEY_SLOTS = 4;
+  localparam int unsigned KEY_SLOT_BITS = $clog2(KEY_SLOTS);
+
+  typedef enum logic [1:0] {
+    HBL_KEY_NONE      = 2'd0,
+    HBL_KEY_UNICAST   = 2'd1,
+    HBL_KEY_BROADCAST = 2'd2,
+    HBL_KEY_RESERVED  = 2'd3
+  } hbl_key_type_e;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [AES_KEY_BITS-1:0] key;
+  } hbl_key_slot_t;
+
+  // slots 0 and 1 hold the unicast keys 1 and 2, slots 2 and 3 the broadcast ones
+  function automatic logic [KEY_SLOT_BITS-1:0] key_slot(hbl_key_type_e key_type,
+                                                        logic [KEY_INDEX_BITS-1:0] key_index);
+    return {key_type == HBL_KEY_BROADCAST, key_index == 2'd2};
+  endfunction
+
+  // SFC bits 49 to 0 and the 16-byte block of the header, twice
+  function automatic logic [AES_BLOCK_BITS-1:0] initial_counter(
+      logic [hbl_pkg::SFC_BITS-1:0] sfc, logic [XGTC_WORD_BITS-1:0] hdr_word);
+    logic [AES_BLOCK_BITS/2-1:0] half;
+    half = {sfc[CTR_SFC_BITS-1:0], hdr_word[XGTC_WORD_BITS-1:2]};
+    return {half, half};
+  endfunction
+
   // table sizes at their largest over the configurations
   localparam int unsigned TCONT_BITS = 5;
   localparam int unsigned PORT_INDEX_BITS = 7;
@@ -151,6 +189,7 @@ package hbl_xgtc_pkg;
     logic                    valid;
     logic [PORT_ID_BITS-1:0] port_id;
     logic                    omci;
+    hbl_key_type_e           key_type;
   } hbl_port_entry_t;
 
   // a received PLOAM message at the head of the receive FIFO
@@ -195,6 +234,13 @@ package hbl_xgtc_pkg;
     logic loss_errored;
     logic loss_pli;
   } hbl_xgem_rx_event_t;
+
+  typedef struct packed {
+    logic [KEY_SLOTS-1:0] frame_decrypted;
+    logic                 drop_key_reserved;
+    logic                 drop_key_invalid;
+    logic                 drop_key_type;
+  } hbl_xgem_decrypt_event_t;
 
   // upstream: an accepted grant's allocations, in BWmap order
 

@@ -112,6 +112,8 @@ package hbl_xgtc_regs_pkg;
   localparam int unsigned ENTRY_VALID_BIT = 31;
   localparam int unsigned ALLOC_RANDOM_DELAY_BIT = 16;
   localparam int unsigned PORT_OMCI_BIT = 16;
+  localparam int unsigned PORT_KEY_TYPE_LSB = 17;
+  localparam int unsigned KEY_TYPE_BITS = $bits(hbl_xgtc_pkg::hbl_key_type_e);
 
   // interrupt events
 

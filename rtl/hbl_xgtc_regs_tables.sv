@@ -47,6 +47,8 @@ module hbl_xgtc_regs_tables #(
         port_table[port_index].valid   <= wdata[ENTRY_VALID_BIT];
         port_table[port_index].port_id <= wdata[hbl_xgtc_pkg::PORT_ID_BITS-1:0];
         port_table[port_index].omci    <= wdata[PORT_OMCI_BIT];
+        port_table[port_index].key_type <=
+            hbl_xgtc_pkg::hbl_key_type_e'(wdata[PORT_KEY_TYPE_LSB+:KEY_TYPE_BITS]);
       end
     end
   end
@@ -64,6 +66,7 @@ module hbl_xgtc_regs_tables #(
       rdata[ENTRY_VALID_BIT]  = port_table[port_index].valid;
       rdata[hbl_xgtc_pkg::PORT_ID_BITS-1:0] = port_table[port_index].port_id;
       rdata[PORT_OMCI_BIT]    = port_table[port_index].omci;
+      rdata[PORT_KEY_TYPE_LSB+:KEY_TYPE_BITS] = port_table[port_index].key_type;
     end
   end
 
