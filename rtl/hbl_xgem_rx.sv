@@ -23,6 +23,7 @@ module hbl_xgem_rx #(
     output logic                             [           W/8-1:0] m_tkeep,
     output logic                                                  m_tlast,
     output tuser_t                                                m_tuser,
+    output hbl_xgtc_pkg::hbl_key_type_e                           m_key_type,
     output hbl_xgtc_pkg::hbl_xgem_rx_event_t                      events
 );
 
@@ -39,6 +40,7 @@ module hbl_xgem_rx #(
   localparam int unsigned FIFO_PTR_BITS = $clog2(FIFO_DEPTH);
   localparam int unsigned WORD_COUNT_BITS = $clog2(LANES + 2);
   localparam int unsigned BYTE_COUNT_BITS = $clog2(BYTES + 1);
+  localparam int unsigned KEY_TYPE_BITS = $bits(hbl_key_type_e);
 
   typedef logic [POS_BITS-1:0] pos_t;
   typedef logic [WORD_COUNT_BITS-1:0] word_count_t;
@@ -72,6 +74,7 @@ module hbl_xgem_rx #(
     logic [OPTIONS_BITS-1:0]   options;
     logic                      lf;
     logic                      omci;
+    hbl_key_type_e             key_type;
   } frame_info_t;
 
   typedef struct packed {
@@ -79,6 +82,7 @@ module hbl_xgem_rx #(
     logic [BYTES-1:0] keep;
     logic             last;
     hbl_xgem_tuser_t  tuser;
+    hbl_key_type_e    key_type;
   } out_beat_t;
 
   // SFC of the frame whose payload is arriving
@@ -164,6 +168,7 @@ module hbl_xgem_rx #(
   logic match_ok_q;
   logic [PORTS-1:0] match_q;
   logic [PORTS-1:0] match_omci_q;
+  hbl_key_type_e [PORTS-1:0] match_key_type_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,6 +185,7 @@ module hbl_xgem_rx #(
     for (int unsigned i = 0; i < PORTS; i++) begin
       match_q[i] <= port_table[i].valid && (port_table[i].port_id == decode_field.port_id);
       match_omci_q[i] <= port_table[i].omci;
+      match_key_type_q[i] <= port_table[i].key_type;
     end
   end
 
@@ -192,6 +198,16 @@ module hbl_xgem_rx #(
   logic rec_ok;
   logic rec_match;
   logic rec_omci;
+  hbl_key_type_e rec_key_type;
+  logic [KEY_TYPE_BITS-1:0] match_key_type;
+
+  // several matching entries give the OR of their key types
+  always_comb begin
+    match_key_type = '0;
+    for (int unsigned i = 0; i < PORTS; i++) begin
+      match_key_type |= match_q[i] ? match_key_type_q[i] : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,6 +223,7 @@ module hbl_xgem_rx #(
     rec_ok    <= match_ok_q;
     rec_match <= |match_q;
     rec_omci  <= |(match_q & match_omci_q);
+    rec_key_type <= hbl_key_type_e'(match_key_type);
   end
 
   // End of the PLI bytes. In XGS-PON the padding can hold a whole word after
@@ -334,6 +351,7 @@ module hbl_xgem_rx #(
       info.options = rec_field.options;
       info.lf = rec_field.lf;
       info.omci = rec_omci;
+      info.key_type = rec_key_type;
       tuser.hdr_word = rec_tag.pos;
     end else begin
       deliver = !(d_valid && d_first) && cur_deliver_q;
@@ -563,6 +581,7 @@ module hbl_xgem_rx #(
     end
     first_beat.data &= byte_mask(first_beat.keep);
     first_beat.tuser = tuser;
+    first_beat.key_type = info.key_type;
     first_beat.tuser.errored = first_errored || (cut && first_last);
 
     second_beat.last = second_last;
@@ -572,6 +591,7 @@ module hbl_xgem_rx #(
     end
     second_beat.data &= byte_mask(second_beat.keep);
     second_beat.tuser = tuser;
+    second_beat.key_type = info.key_type;
     second_beat.tuser.errored = second_errored || (cut && second_last);
   end
 
@@ -644,6 +664,7 @@ module hbl_xgem_rx #(
       m_tkeep <= head.keep;
       m_tlast <= head.last;
       m_tuser <= tuser_t'(head.tuser);
+      m_key_type <= head.key_type;
     end
   end
 
@@ -652,6 +673,7 @@ module hbl_xgem_rx #(
 
   logic in_packet_q;
   hbl_xgem_tuser_t last_tuser_q;
+  hbl_key_type_e last_key_type_q;
   logic seen_q;
   logic [SFC_BITS-1:0] seen_sfc_q;
   pos_t seen_hdr_q;
@@ -664,8 +686,9 @@ module hbl_xgem_rx #(
       in_packet_q <= 1'b0;
       seen_q <= 1'b0;
     end else if (m_tvalid) begin
-      in_packet_q  <= !m_tlast;
+      in_packet_q <= !m_tlast;
       last_tuser_q <= out_tuser;
+      last_key_type_q <= m_key_type;
       if (!in_packet_q) begin
         seen_q <= 1'b1;
         seen_sfc_q <= out_tuser.sfc;
@@ -691,6 +714,11 @@ module hbl_xgem_rx #(
        last_tuser_q.omci, last_tuser_q.sfc, last_tuser_q.hdr_word} &&
       (out_tuser.errored || !last_tuser_q.errored))
   else $error("user bits change within a packet");
+
+  ap_key_type_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && in_packet_q |-> m_key_type == last_key_type_q)
+  else $error("key type changes within a packet");
 
   ap_hdr_increasing :
   assert property (@(posedge clk) disable iff (!rst_n)

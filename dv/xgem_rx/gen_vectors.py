@@ -16,10 +16,10 @@ Stimulus lines, one a clock cycle unless noted:
   F SFC BWMAP PLOAMS          frame record
   C FIRST LAST TRUNC START KEEP ERRORED DATA   payload beat
   I N                         N cycles with nothing valid
-  T SLOT VALID PORT OMCI      table slot write before the next cycle (no cycle)
+  T SLOT VALID PORT OMCI KEY_TYPE   table slot write before the next cycle (no cycle)
   E                           end
 Expected lines:
-  B DATA KEEP LAST PORT KEY OPTIONS LF OMCI ERRORED SFC HDR_WORD
+  B DATA KEEP LAST PORT KEY OPTIONS LF OMCI ERRORED SFC HDR_WORD KEY_TYPE
   N DELIVERED ERRORED IDLE OTHER CORRECTED LOSS_HEC LOSS_ERRORED LOSS_PLI
 Keep and errored have one bit a lane, the first lane most significant.
 """
@@ -132,6 +132,8 @@ class Generator:
 
     def __init__(self, seed, mode):
         self.rng = np.random.default_rng(seed)
+        # key types draw from a stream of their own, so the other draws stay as they were
+        self.key_rng = np.random.default_rng(seed + 1)
         self.align, self.payload_end = MODES[mode]
         self.sfc = int(self.rng.integers(0, 1 << 40))
         pool = set()
@@ -154,7 +156,7 @@ class Generator:
                 table.append((1, IDLE_PORT, 0))
             else:
                 table.append((0, int(rng.choice(self.pool)), int(rng.random() < 0.5)))
-        return table
+        return [entry + (int(self.key_rng.integers(0, 4)),) for entry in table]
 
     def pick_port(self):
         rng = self.rng
@@ -359,7 +361,7 @@ def walk(frame, plan, counts, table_for):
     step = frame.align // 4
     pos = frame.start
     while frame.payload_end - pos >= 2 and pos + 2 <= end_words:
-        table = [(port, omci) for valid, port, omci in table_for(pos) if valid]
+        table = [(port, omci, key_type) for valid, port, omci, key_type in table_for(pos) if valid]
         i = pos - frame.start
         if frame.errored[i] or frame.errored[i + 1]:
             counts.add("loss_errored")
@@ -388,10 +390,13 @@ def walk(frame, plan, counts, table_for):
         if port == IDLE_PORT:
             counts.add("idle")
         else:
-            matches = [omci for p, omci in table if p == port]
+            matches = [(omci, key_type) for p, omci, key_type in table if p == port]
             if matches:
                 counts.residues.add(pli % 8)
-                yield pos, field, int(any(matches)), pli, data_end
+                key_type = 0
+                for _, match_key_type in matches:
+                    key_type |= match_key_type
+                yield pos, field, int(any(omci for omci, _ in matches)), key_type, pli, data_end
             else:
                 counts.add("other")
         pos = end
@@ -405,9 +410,9 @@ def expected_beats(frame, plan, counts, lanes, table_for):
     last_beat_first = frame.start + ((frame.received - 1) // lanes) * lanes
     if empty_last_beat(frame, lanes):
         last_beat_first = total
-    for pos, field, omci, pli, end in walk(frame, plan, counts, table_for):
+    for pos, field, omci, key_type, pli, end in walk(frame, plan, counts, table_for):
         user = dict(port=(field >> 19) & 0xFFFF, key=(field >> 35) & 3,
-                    options=(field >> 1) & 0x3FFFF, lf=field & 1, omci=omci,
+                    options=(field >> 1) & 0x3FFFF, lf=field & 1, omci=omci, key_type=key_type,
                     sfc=frame.sfc, hdr=pos)
         first = pos + 2
         cut = end > total
@@ -483,7 +488,7 @@ def write(out_dir, mode, frames, plans, lanes):
     def set_table(table):
         for slot, entry in enumerate(table):
             if slot_state[slot] != entry:
-                stim.append(f"T {slot} {entry[0]} {entry[1]:x} {entry[2]}")
+                stim.append(f"T {slot} {entry[0]} {entry[1]:x} {entry[2]} {entry[3]}")
                 slot_state[slot] = entry
 
     idle(8)
@@ -517,12 +522,12 @@ def write(out_dir, mode, frames, plans, lanes):
                 table = list(slot_state)
                 slots = [k for k in range(SLOTS) if table[k][1] == change_beats[b]]
                 slot = int(rng.choice(slots)) if slots else int(rng.integers(0, SLOTS))
-                valid, port, omci = table[slot]
+                valid, port, omci, key_type = table[slot]
                 if rng.random() < 0.7:
                     valid ^= 1
                 else:
                     omci ^= 1
-                table[slot] = (valid, port, omci)
+                table[slot] = (valid, port, omci, key_type)
                 set_table(table)
                 changes.append((cycle, table))
             beat_cycle.append(cycle)
@@ -561,7 +566,7 @@ def write(out_dir, mode, frames, plans, lanes):
                                                                table_for):
             expect.append(f"B {value:x} {keep:x} {last} {user['port']:x} {user['key']:x} "
                           f"{user['options']:x} {user['lf']} {user['omci']} {errored} "
-                          f"{user['sfc']:x} {user['hdr']:x}")
+                          f"{user['sfc']:x} {user['hdr']:x} {user['key_type']}")
     stim.append("I 64")
     stim.append("E")
     expect.append("N " + " ".join(str(counts.value[n]) for n in Counts.NAMES))
@@ -591,7 +596,7 @@ def build(seed, mode):
         assert len(frame.words) == frame.length
         if truncate and (after_data or rng.random() < 0.9):
             # cut inside the last frame for an enabled port before the budget
-            enabled = {port for valid, port, _ in frame.table if valid}
+            enabled = {port for valid, port, _, _ in frame.table if valid}
             targets = [pos for pos, (field, _) in gen.plan.items()
                        if (field >> 19) & 0xFFFF in enabled and field >> 37
                        and pos - frame.start + 2 < frame.budget]

@@ -30,6 +30,7 @@ module tb_xgem_rx;
   logic [W/8-1:0] m_tkeep;
   logic m_tlast;
   tuser_t m_tuser;
+  hbl_xgtc_pkg::hbl_key_type_e m_key_type;
   hbl_xgtc_pkg::hbl_xgem_rx_event_t events;
 
   initial clk = 1'b0;
@@ -51,6 +52,7 @@ module tb_xgem_rx;
       .m_tkeep    (m_tkeep),
       .m_tlast    (m_tlast),
       .m_tuser    (m_tuser),
+      .m_key_type (m_key_type),
       .events     (events)
   );
 
@@ -103,6 +105,7 @@ module tb_xgem_rx;
       port_table[i].valid = 1'b0;
       port_table[i].port_id = 16'($urandom);
       port_table[i].omci = 1'($urandom);
+      port_table[i].key_type = hbl_xgtc_pkg::hbl_key_type_e'($urandom);
     end
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -114,11 +117,14 @@ module tb_xgem_rx;
       if (kind == "E") begin
         break;
       end else if (kind == "T") begin
-        status = $fscanf(stim_fd, "%d %d %h %d", value[0], value[1], value[2], value[3]);
-        if (status != 4) $fatal(1, "bad T line");
+        status =
+            $fscanf(stim_fd, "%d %d %h %d %d", value[0], value[1], value[2], value[3], value[4]);
+        if (status != 5) $fatal(1, "bad T line");
         port_table[slot_index(int'(value[0]))].valid = value[1][0];
         port_table[slot_index(int'(value[0]))].port_id = value[2][15:0];
         port_table[slot_index(int'(value[0]))].omci = value[3][0];
+        port_table[slot_index(int'(value[0]))].key_type =
+            hbl_xgtc_pkg::hbl_key_type_e'(value[4][1:0]);
       end else if (kind == "I") begin
         status = $fscanf(stim_fd, "%d", value[0]);
         if (status != 1) $fatal(1, "bad I line");
@@ -190,7 +196,7 @@ module tb_xgem_rx;
   initial begin
     string kind;
     int status;
-    logic [63:0] value[11];
+    logic [63:0] value[12];
     tuser_t expected;
     beats_checked = 0;
     packets_checked = 0;
@@ -213,7 +219,7 @@ module tb_xgem_rx;
         end
         status = $fscanf(
             expect_fd,
-            "%h %h %d %h %h %h %d %d %d %h %h",
+            "%h %h %d %h %h %h %d %d %d %h %h %d",
             value[0],
             value[1],
             value[2],
@@ -224,9 +230,10 @@ module tb_xgem_rx;
             value[7],
             value[8],
             value[9],
-            value[10]
+            value[10],
+            value[11]
         );
-        if (status != 11) $fatal(1, "bad B line");
+        if (status != 12) $fatal(1, "bad B line");
         expected.port_id = value[3][15:0];
         expected.key_index = value[4][1:0];
         expected.options = value[5][17:0];
@@ -236,11 +243,11 @@ module tb_xgem_rx;
         expected.sfc = value[9][hbl_pkg::SFC_BITS-1:0];
         expected.hdr_word = value[10][15:0];
         if (m_tdata !== value[0][W-1:0] || m_tkeep !== value[1][W/8-1:0] ||
-            m_tlast !== value[2][0] || m_tuser !== expected) begin
-          $display("beat %0d: got data %h keep %h last %b user %h", beats_checked, m_tdata,
-                   m_tkeep, m_tlast, m_tuser);
-          $display("beat %0d: exp data %h keep %h last %b user %h", beats_checked, value[0][W-1:0],
-                   value[1][W/8-1:0], value[2][0], expected);
+            m_tlast !== value[2][0] || m_tuser !== expected || m_key_type !== value[11][1:0]) begin
+          $display("beat %0d: got data %h keep %h last %b user %h key type %0d", beats_checked,
+                   m_tdata, m_tkeep, m_tlast, m_tuser, m_key_type);
+          $display("beat %0d: exp data %h keep %h last %b user %h key type %0d", beats_checked,
+                   value[0][W-1:0], value[1][W/8-1:0], value[2][0], expected, value[11][1:0]);
           $fatal(1, "beat %0d differs (header word %0d, SFC %0h)", beats_checked,
                  expected.hdr_word, expected.sfc);
         end

@@ -17,6 +17,7 @@ module xgem_rx_build #(
     output logic                             [           W/8-1:0] m_tkeep,
     output logic                                                  m_tlast,
     output hbl_xgtc_pkg::hbl_xgem_tuser_t                         m_tuser,
+    output hbl_xgtc_pkg::hbl_key_type_e                           m_key_type,
     output hbl_xgtc_pkg::hbl_xgem_rx_event_t                      events
 );
 
@@ -36,6 +37,7 @@ module xgem_rx_build #(
       .m_tkeep    (m_tkeep),
       .m_tlast    (m_tlast),
       .m_tuser    (m_tuser),
+      .m_key_type (m_key_type),
       .events     (events)
   );
 
