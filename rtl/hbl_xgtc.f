@@ -7,6 +7,10 @@ hbl_xgtc_us_framer_pkg.sv
 hbl_xgtc_ds_parse.sv
 hbl_xgtc_ploam_rx.sv
 hbl_xgem_rx_delineate.sv
+hbl_aes128_sbox.sv
+hbl_aes128_key_step.sv
+hbl_aes128_round.sv
+hbl_aes128.sv
 hbl_xgem_rx.sv
 
 // upstream
