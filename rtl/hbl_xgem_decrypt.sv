@@ -368,6 +368,7 @@ module hbl_xgem_decrypt #(
   seq_t consume_count_q;
   seq_t beat_seq;
   seq_t [LATENCY-1:0] seq_q;
+  phase_t [LATENCY-1:0] check_phase_q;
   logic [LATENCY-1:0] check_use_q;
   logic [LATENCY-1:0] check_drop_beat_q;
   logic [LATENCY-1:0] check_clear_q;
@@ -375,6 +376,10 @@ module hbl_xgem_decrypt #(
   logic [LATENCY-1:0] check_valid_q;
   logic [LATENCY-1:0][BYTES+1+$bits(tuser_t)-1:0] check_side_q;
   seq_t consume_seq;
+  logic [AES_BLOCK_BITS-1:0] check_keystream_q;
+  logic [AES_BLOCK_BITS-1:0] check_keystream;
+
+  assign check_keystream = keystream_valid ? keystream : check_keystream_q;
 
   assign beat_seq = check_block_start ? launch_count_q : launch_count_q - seq_t'(1);
   assign consume_seq = consume_count_q + seq_t'(keystream_valid) - seq_t'(1);
@@ -399,7 +404,9 @@ module hbl_xgem_decrypt #(
 
   always_ff @(posedge clk) begin
     seq_q <= {seq_q[LATENCY-2:0], beat_seq};
+    check_phase_q <= {check_phase_q[LATENCY-2:0], phase_t'(check_bytes[3:0] >> $clog2(BYTES))};
     check_data_q <= {check_data_q[LATENCY-2:0], s_tdata};
+    check_keystream_q <= check_keystream;
     check_side_q <= {check_side_q[LATENCY-2:0], {s_tkeep, s_tlast, s_tuser}};
   end
 
@@ -458,8 +465,13 @@ module hbl_xgem_decrypt #(
 
   ap_keystream_of_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_use_q[LATENCY-2] |-> consume_seq == seq_q[LATENCY-2])
+      check_use_q[LATENCY-2] |-> consume_seq == seq_q[LATENCY-2] && block_words == check_keystream)
   else $error("a beat met the keystream of another block");
+
+  ap_keystream_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_use_q[LATENCY-2] |-> out_ctrl.phase == check_phase_q[LATENCY-2])
+  else $error("a beat met the wrong bytes of its block's keystream");
 
   ap_unkept_zero :
   assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> (m_tdata & ~byte_mask(
