@@ -12,6 +12,7 @@ hbl_aes128_key_step.sv
 hbl_aes128_round.sv
 hbl_aes128.sv
 hbl_xgem_rx.sv
+hbl_xgem_decrypt.sv
 
 // upstream
 hbl_xgtc_bwmap_fifo.sv

@@ -138,7 +138,13 @@ module hbl_xgtc #(
   // XGEM delineation
 
   hbl_port_entry_t    [Cfg.xgem_ports-1:0] port_table;
-  hbl_xgem_rx_event_t                      xgem_rx_events;
+  logic                                    rx_tvalid;
+  logic               [             W-1:0] rx_tdata;
+  logic               [           W/8-1:0] rx_tkeep;
+  logic                                    rx_tlast;
+  xgem_tuser_t                             rx_tuser;
+  hbl_key_type_e                           rx_key_type;
+  hbl_xgem_rx_event_t                      rx_events;
 
   hbl_xgem_rx #(
       .Cfg    (Cfg),
@@ -152,12 +158,42 @@ module hbl_xgtc #(
       .pay_keep   (pay_keep),
       .pay_errored(pay_errored),
       .port_table (port_table),
-      .m_tvalid   (m_xgem_tvalid),
-      .m_tdata    (m_xgem_tdata),
-      .m_tkeep    (m_xgem_tkeep),
-      .m_tlast    (m_xgem_tlast),
-      .m_tuser    (m_xgem_tuser),
-      .events     (xgem_rx_events)
+      .m_tvalid   (rx_tvalid),
+      .m_tdata    (rx_tdata),
+      .m_tkeep    (rx_tkeep),
+      .m_tlast    (rx_tlast),
+      .m_tuser    (rx_tuser),
+      .m_key_type (rx_key_type),
+      .events     (rx_events)
+  );
+
+  // XGEM decryption
+
+  hbl_key_slot_t           [KEY_SLOTS-1:0] key_slots;
+  hbl_xgem_rx_event_t                      xgem_rx_events;
+  hbl_xgem_decrypt_event_t                 decrypt_events;
+
+  hbl_xgem_decrypt #(
+      .Cfg    (Cfg),
+      .tuser_t(xgem_tuser_t)
+  ) u_xgem_decrypt (
+      .clk           (clk_line),
+      .rst_n         (line_rst_n),
+      .key_slots     (key_slots),
+      .s_tvalid      (rx_tvalid),
+      .s_tdata       (rx_tdata),
+      .s_tkeep       (rx_tkeep),
+      .s_tlast       (rx_tlast),
+      .s_tuser       (rx_tuser),
+      .s_key_type    (rx_key_type),
+      .rx_events     (rx_events),
+      .m_tvalid      (m_xgem_tvalid),
+      .m_tdata       (m_xgem_tdata),
+      .m_tkeep       (m_xgem_tkeep),
+      .m_tlast       (m_xgem_tlast),
+      .m_tuser       (m_xgem_tuser),
+      .events        (xgem_rx_events),
+      .decrypt_events(decrypt_events)
   );
 
   // registers
@@ -204,6 +240,7 @@ module hbl_xgtc #(
       .onu_id_valid    (onu_id_valid),
       .alloc_table     (alloc_table),
       .port_table      (port_table),
+      .key_slots       (key_slots),
       .ploam_rd_en     (ploam_rd_en),
       .ploam_rd_word   (ploam_rd_word),
       .ploam_rd_valid  (ploam_rd_valid),
@@ -214,6 +251,7 @@ module hbl_xgtc #(
       .bwmap_events    (bwmap_events),
       .ploam_rx_events (ploam_rx_events),
       .xgem_rx_events  (xgem_rx_events),
+      .decrypt_events  (decrypt_events),
       .us_events       (us_events),
       .lost_tconts     (lost_tconts),
       .lost_bytes_valid(lost_bytes_valid),
@@ -280,48 +318,48 @@ module hbl_xgtc #(
       .sdu_req_t  (sdu_req_t),
       .sdu_tuser_t(sdu_tuser_t)
   ) u_us_framer (
-      .clk               (clk_line),
-      .rst_n             (line_rst_n),
-      .onu_id            (onu_id),
-      .onu_id_valid      (onu_id_valid),
-      .ind               (ind),
-      .dying_gasp        (dying_gasp),
-      .alloc_head        (alloc_head),
-      .alloc_head_valid  (alloc_head_valid),
-      .alloc_pop         (alloc_pop),
-      .grant_rsp_valid   (grant_rsp_valid),
-      .grant_rsp         (grant_rsp),
-      .m_tvalid          (m_us_tvalid),
-      .m_tready          (m_us_tready),
-      .m_tdata           (m_us_tdata),
-      .m_tkeep           (m_us_tkeep),
-      .m_tlast           (m_us_tlast),
-      .sdu_req_valid     (sdu_req_valid),
-      .sdu_req_ready     (sdu_req_ready),
-      .sdu_req           (sdu_req),
-      .s_sdu_tvalid      (s_sdu_tvalid),
-      .s_sdu_tready      (s_sdu_tready),
-      .s_sdu_tdata       (s_sdu_tdata),
-      .s_sdu_tkeep       (s_sdu_tkeep),
-      .s_sdu_tlast       (s_sdu_tlast),
-      .s_sdu_tuser       (s_sdu_tuser),
-      .ploam_wr_message  (ploam_tx_message),
-      .ploam_wr_push     (ploam_tx_push),
-      .ploam_count       (ploam_tx_count),
-      .pair_commit       (pair_commit),
-      .wr_delay          (sn_delay),
-      .commit_refused    (commit_refused),
-      .pair_busy         (pair_busy),
-      .default_message   (ploam_default),
-      .pair_bank         (pair_bank),
-      .pair_delay        (pair_delay),
-      .pair_take         (pair_take),
-      .pair_hold         (pair_hold),
-      .events            (us_events),
-      .lost_tconts       (lost_tconts),
-      .lost_bytes_valid  (lost_bytes_valid),
-      .lost_bytes_tcont  (lost_bytes_tcont),
-      .lost_bytes        (lost_bytes)
+      .clk             (clk_line),
+      .rst_n           (line_rst_n),
+      .onu_id          (onu_id),
+      .onu_id_valid    (onu_id_valid),
+      .ind             (ind),
+      .dying_gasp      (dying_gasp),
+      .alloc_head      (alloc_head),
+      .alloc_head_valid(alloc_head_valid),
+      .alloc_pop       (alloc_pop),
+      .grant_rsp_valid (grant_rsp_valid),
+      .grant_rsp       (grant_rsp),
+      .m_tvalid        (m_us_tvalid),
+      .m_tready        (m_us_tready),
+      .m_tdata         (m_us_tdata),
+      .m_tkeep         (m_us_tkeep),
+      .m_tlast         (m_us_tlast),
+      .sdu_req_valid   (sdu_req_valid),
+      .sdu_req_ready   (sdu_req_ready),
+      .sdu_req         (sdu_req),
+      .s_sdu_tvalid    (s_sdu_tvalid),
+      .s_sdu_tready    (s_sdu_tready),
+      .s_sdu_tdata     (s_sdu_tdata),
+      .s_sdu_tkeep     (s_sdu_tkeep),
+      .s_sdu_tlast     (s_sdu_tlast),
+      .s_sdu_tuser     (s_sdu_tuser),
+      .ploam_wr_message(ploam_tx_message),
+      .ploam_wr_push   (ploam_tx_push),
+      .ploam_count     (ploam_tx_count),
+      .pair_commit     (pair_commit),
+      .wr_delay        (sn_delay),
+      .commit_refused  (commit_refused),
+      .pair_busy       (pair_busy),
+      .default_message (ploam_default),
+      .pair_bank       (pair_bank),
+      .pair_delay      (pair_delay),
+      .pair_take       (pair_take),
+      .pair_hold       (pair_hold),
+      .events          (us_events),
+      .lost_tconts     (lost_tconts),
+      .lost_bytes_valid(lost_bytes_valid),
+      .lost_bytes_tcont(lost_bytes_tcont),
+      .lost_bytes      (lost_bytes)
   );
 
 `ifndef SYNTHESIS
