@@ -15,7 +15,7 @@ module hbl_xgem_decrypt #(
     input  logic                                                                s_tlast,
     input  tuser_t                                                              s_tuser,
     input  hbl_xgtc_pkg::hbl_key_type_e                                         s_key_type,
-    // the receiver's stream events are only checked against the stream
+    // the receiver's delivered and errored events serve the checks only
     /* verilator lint_off UNUSEDSIGNAL */
     input  hbl_xgtc_pkg::hbl_xgem_rx_event_t                                    rx_events,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,7 +28,6 @@ module hbl_xgem_decrypt #(
     output hbl_xgtc_pkg::hbl_xgem_decrypt_event_t                               decrypt_events
 );
 
-  import hbl_pkg::*;
   import hbl_xgtc_pkg::*;
 
   localparam int unsigned BYTES = W / 8;
@@ -46,10 +45,10 @@ module hbl_xgem_decrypt #(
   end
 
   typedef logic [PHASE_BITS-1:0] phase_t;
-
-  localparam phase_t LAST_PHASE = phase_t'(BLOCK_BEATS - 1);
   typedef logic [KEY_SLOT_BITS-1:0] slot_t;
   typedef logic [IFC_BITS-1:0] ifc_t;
+
+  localparam phase_t LAST_PHASE = phase_t'(BLOCK_BEATS - 1);
 
   // what happens to a frame, decided at its first beat
   typedef struct packed {
@@ -240,8 +239,9 @@ module hbl_xgem_decrypt #(
   assign out_pass = out_ctrl.valid && !out_ctrl.action.drop_key_reserved &&
       !out_ctrl.action.drop_key_invalid && !out_ctrl.action.drop_key_type;
 
-  // The later beats of a block read the held copy. The next block leaves the
-  // core no earlier than the next block's first beat, so one copy is enough.
+  // A block's first beat reads the core's output and its later beats read
+  // the held copy. The next block leaves the core with its own first beat,
+  // which follows them, so one copy is enough.
   logic [AES_BLOCK_BITS-1:0] hold_q;
   logic [BLOCK_BEATS-1:0][W-1:0] block_words;
   logic [W-1:0] key_word;
