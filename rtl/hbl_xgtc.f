@@ -19,6 +19,7 @@ hbl_xgtc_us_framer.sv
 
 // registers, on the PHY's APB slave and crossing
 hbl_xgtc_regs_tables.sv
+hbl_xgtc_regs_keys.sv
 hbl_xgtc_regs_counters.sv
 hbl_xgtc_regs_line.sv
 hbl_xgtc_regs.sv

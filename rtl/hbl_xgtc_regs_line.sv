@@ -19,6 +19,7 @@ module hbl_xgtc_regs_line #(
     output logic onu_id_valid,
     output hbl_xgtc_pkg::hbl_alloc_entry_t [Cfg.alloc_ids-1:0] alloc_table,
     output hbl_xgtc_pkg::hbl_port_entry_t [Cfg.xgem_ports-1:0] port_table,
+    output hbl_xgtc_pkg::hbl_key_slot_t [hbl_xgtc_pkg::KEY_SLOTS-1:0] key_slots,
     // PLOAM receive window
     output logic ploam_rd_en,
     output logic [hbl_xgtc_regs_pkg::RX_WORD_BITS-1:0] ploam_rd_word,
@@ -31,6 +32,7 @@ module hbl_xgtc_regs_line #(
     input hbl_xgtc_pkg::hbl_bwmap_event_t bwmap_events,
     input hbl_xgtc_pkg::hbl_ploam_rx_event_t ploam_rx_events,
     input hbl_xgtc_pkg::hbl_xgem_rx_event_t xgem_rx_events,
+    input hbl_xgtc_pkg::hbl_xgem_decrypt_event_t decrypt_events,
     input hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t us_events,
     input logic [Cfg.alloc_ids-1:0] lost_tconts,
     input logic lost_bytes_valid,
@@ -105,12 +107,15 @@ module hbl_xgtc_regs_line #(
   logic [COUNTER_INDEX_BITS-1:0] counter_index;
   logic [TCONT_INDEX_BITS-1:0] tcont_index;
   logic [TCONT_INDEX_BITS-1:0] tcont_bytes_index;
+  logic [DECRYPT_INDEX_BITS-1:0] decrypt_index;
   logic rx_hit;
   logic tx_hit;
   logic default_hit;
   logic counter_hit;
   logic tcont_hit;
   logic tcont_bytes_hit;
+  logic key_hit;
+  logic decrypt_hit;
 
   assign wdata             = access.wdata;
   assign rx_index          = RX_WORD_BITS'(access.word - word_of(REG_PLOAM_RX_DATA));
@@ -126,6 +131,10 @@ module hbl_xgtc_regs_line #(
 
   assign tcont_bytes_index = TCONT_INDEX_BITS'(access.word - word_of(REG_TCONT_LOST_BYTES_BASE));
   assign tcont_bytes_hit   = in_window(access.word, REG_TCONT_LOST_BYTES_BASE, Cfg.alloc_ids);
+
+  assign key_hit           = in_window(access.word, REG_KEY_DATA, KEY_WINDOW_WORDS);
+  assign decrypt_index     = DECRYPT_INDEX_BITS'(access.word - word_of(REG_DECRYPT_BASE));
+  assign decrypt_hit       = in_window(access.word, REG_DECRYPT_BASE, DECRYPT_COUNTERS);
 
   // configuration
 
@@ -225,6 +234,20 @@ module hbl_xgtc_regs_line #(
       .rdata       (table_rdata),
       .alloc_table (alloc_table),
       .port_table  (port_table)
+  );
+
+  // key slots
+
+  data_t key_rdata;
+
+  hbl_xgtc_regs_keys u_keys (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_strobe(write_strobe),
+      .word        (access.word),
+      .wdata       (wdata),
+      .rdata       (key_rdata),
+      .key_slots   (key_slots)
   );
 
   // counters
@@ -333,6 +356,61 @@ module hbl_xgtc_regs_line #(
       .rdata   (tcont_bytes_rdata)
   );
 
+  // decryption counters
+
+  // The slot counts and the drop counts each step at most once a cycle, so
+  // each group shares one adder.
+  localparam int unsigned KEY_SLOTS = hbl_xgtc_pkg::KEY_SLOTS;
+  localparam int unsigned DROP_INDEX_BITS = $clog2(DROP_CAUSES);
+
+  logic  [  KEY_SLOTS-1:0] decrypted_q;
+  logic  [DROP_CAUSES-1:0] drops;
+  logic  [DROP_CAUSES-1:0] drops_q;
+  data_t                   decrypted_rdata;
+  data_t                   drop_rdata;
+  data_t                   decrypt_rdata;
+
+  // in the order of the map
+  assign drops = {
+    decrypt_events.drop_key_type, decrypt_events.drop_key_invalid, decrypt_events.drop_key_reserved
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decrypted_q <= '0;
+      drops_q     <= '0;
+    end else begin
+      decrypted_q <= decrypt_events.frame_decrypted;
+      drops_q     <= drops;
+    end
+  end
+
+  hbl_xgtc_regs_counters #(
+      .COUNT (KEY_SLOTS),
+      .SHARED(1'b1)
+  ) u_decrypted_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .events  (decrypted_q),
+      .snapshot(snapshot),
+      .index   (hbl_xgtc_pkg::KEY_SLOT_BITS'(decrypt_index)),
+      .rdata   (decrypted_rdata)
+  );
+
+  hbl_xgtc_regs_counters #(
+      .COUNT (DROP_CAUSES),
+      .SHARED(1'b1)
+  ) u_drop_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .events  (drops_q),
+      .snapshot(snapshot),
+      .index   (DROP_INDEX_BITS'(decrypt_index - DECRYPT_INDEX_BITS'(CNT_DROP_KEY_RESERVED))),
+      .rdata   (drop_rdata)
+  );
+
+  assign decrypt_rdata = (32'(decrypt_index) < CNT_DROP_KEY_RESERVED) ? decrypted_rdata : drop_rdata;
+
   // interrupts
 
   irq_t events;
@@ -360,6 +438,8 @@ module hbl_xgtc_regs_line #(
     events[IRQ_LENGTH_MISMATCH] = us_events.length_mismatch;
     events[IRQ_BUDGET_CUT] = us_events.budget_cut;
     events[IRQ_SN_PAIR_USED] = bwmap_events.sn_pair_used;
+    events[IRQ_XGEM_KEY_DROP] = decrypt_events.drop_key_reserved || decrypt_events.drop_key_invalid
+        || decrypt_events.drop_key_type;
   end
 
   hbl_regs_irq #(
@@ -392,6 +472,10 @@ module hbl_xgtc_regs_line #(
       rdata = tcont_rdata;
     end else if (tcont_bytes_hit) begin
       rdata = tcont_bytes_rdata;
+    end else if (decrypt_hit) begin
+      rdata = decrypt_rdata;
+    end else if (key_hit) begin
+      rdata = key_rdata;
     end else begin
       unique case (access.word)
         word_of(
@@ -456,6 +540,14 @@ module hbl_xgtc_regs_line #(
       snapshot || ploam_pop || ploam_tx_push || pair_commit
       |=> !(snapshot || ploam_pop || ploam_tx_push || pair_commit))
   else $error("command pulse longer than one cycle");
+
+  ap_one_slot_decrypted :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(decrypt_events.frame_decrypted))
+  else $error("frames of two key slots decrypted in one cycle");
+
+  ap_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drops))
+  else $error("two decryption drops in one cycle");
 
   ap_push_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) ploam_tx_push |-> $past(

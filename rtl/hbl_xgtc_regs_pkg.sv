@@ -25,6 +25,9 @@ package hbl_xgtc_regs_pkg;
   localparam addr_t REG_SN_DELAY = 12'h114;
   localparam addr_t REG_SN_PAIR = 12'h118;
   localparam addr_t REG_IND = 12'h11C;
+  localparam addr_t REG_KEY_DATA = 12'h120;
+  localparam addr_t REG_KEY_COMMIT = 12'h130;
+  localparam addr_t REG_KEY_STATUS = 12'h134;
   localparam addr_t REG_PLOAM_RX_STATUS = 12'h140;
   localparam addr_t REG_PLOAM_RX_POP = 12'h144;
   localparam addr_t REG_PLOAM_TX_CTRL = 12'h148;
@@ -36,6 +39,7 @@ package hbl_xgtc_regs_pkg;
   localparam addr_t REG_TCONT_LOST_BASE = 12'h380;
   localparam addr_t REG_ALLOC_BASE = 12'h400;
   localparam addr_t REG_TCONT_LOST_BYTES_BASE = 12'h480;
+  localparam addr_t REG_DECRYPT_BASE = 12'h500;
   localparam addr_t REG_PORT_BASE = 12'h800;
 
   // PLOAM windows: 12 message words, then the errored mark and SFC
@@ -80,6 +84,19 @@ package hbl_xgtc_regs_pkg;
   localparam int unsigned COUNTERS = 31;
   localparam int unsigned COUNTER_INDEX_BITS = $clog2(COUNTERS);
 
+  // decryption counters: frames decrypted per key slot, then the drops
+  localparam int unsigned CNT_DECRYPTED = 0;
+  localparam int unsigned CNT_DROP_KEY_RESERVED = hbl_xgtc_pkg::KEY_SLOTS;
+  localparam int unsigned CNT_DROP_KEY_INVALID = CNT_DROP_KEY_RESERVED + 1;
+  localparam int unsigned CNT_DROP_KEY_TYPE = CNT_DROP_KEY_RESERVED + 2;
+  localparam int unsigned DROP_CAUSES = 3;
+  localparam int unsigned DECRYPT_COUNTERS = hbl_xgtc_pkg::KEY_SLOTS + DROP_CAUSES;
+  localparam int unsigned DECRYPT_INDEX_BITS = $clog2(DECRYPT_COUNTERS);
+
+  // key registers: the staging words, the commit and the status
+  localparam int unsigned KEY_DATA_WORDS = hbl_xgtc_pkg::AES_KEY_BITS / DATA_BITS;
+  localparam int unsigned KEY_WINDOW_WORDS = KEY_DATA_WORDS + 2;
+
   // reset values
 
   localparam logic [15:0] ID_BLOCK = 16'h4858;
@@ -114,6 +131,8 @@ package hbl_xgtc_regs_pkg;
   localparam int unsigned PORT_OMCI_BIT = 16;
   localparam int unsigned PORT_KEY_TYPE_LSB = 17;
   localparam int unsigned KEY_TYPE_BITS = $bits(hbl_xgtc_pkg::hbl_key_type_e);
+  localparam int unsigned KEY_COMMIT_SLOT_LSB = 0;
+  localparam int unsigned KEY_COMMIT_VALID_BIT = 31;
 
   // interrupt events
 
@@ -135,7 +154,8 @@ package hbl_xgtc_regs_pkg;
   localparam int unsigned IRQ_LENGTH_MISMATCH = 15;
   localparam int unsigned IRQ_BUDGET_CUT = 16;
   localparam int unsigned IRQ_SN_PAIR_USED = 17;
-  localparam int unsigned IRQ_BITS = 18;
+  localparam int unsigned IRQ_XGEM_KEY_DROP = 18;
+  localparam int unsigned IRQ_BITS = 19;
 
   typedef logic [IRQ_BITS-1:0] irq_t;
 
@@ -166,6 +186,8 @@ package hbl_xgtc_regs_pkg;
                               REG_FEC_CTRL, REG_SN_DELAY, REG_SN_PAIR, REG_IND, REG_PLOAM_RX_STATUS,
                               REG_PLOAM_RX_POP, REG_PLOAM_TX_CTRL, REG_PLOAM_TX_STATUS};
     return fixed || in_window(
+        word, REG_KEY_DATA, KEY_WINDOW_WORDS
+    ) || in_window(
         word, REG_PLOAM_RX_DATA, RX_WINDOW_WORDS
     ) || in_window(
         word, REG_PLOAM_TX_DATA, MESSAGE_WORDS
@@ -179,6 +201,8 @@ package hbl_xgtc_regs_pkg;
         word, REG_ALLOC_BASE, cfg.alloc_ids
     ) || in_window(
         word, REG_TCONT_LOST_BYTES_BASE, cfg.alloc_ids
+    ) || in_window(
+        word, REG_DECRYPT_BASE, DECRYPT_COUNTERS
     ) || in_window(
         word, REG_PORT_BASE, cfg.xgem_ports
     );

@@ -44,9 +44,9 @@ module hbl_xgtc_regs_tables #(
         alloc_table[alloc_index].random_delay <= wdata[ALLOC_RANDOM_DELAY_BIT];
       end
       if (port_hit) begin
-        port_table[port_index].valid   <= wdata[ENTRY_VALID_BIT];
+        port_table[port_index].valid <= wdata[ENTRY_VALID_BIT];
         port_table[port_index].port_id <= wdata[hbl_xgtc_pkg::PORT_ID_BITS-1:0];
-        port_table[port_index].omci    <= wdata[PORT_OMCI_BIT];
+        port_table[port_index].omci <= wdata[PORT_OMCI_BIT];
         port_table[port_index].key_type <=
             hbl_xgtc_pkg::hbl_key_type_e'(wdata[PORT_KEY_TYPE_LSB+:KEY_TYPE_BITS]);
       end

@@ -9,6 +9,7 @@ rtl/hbl_regs_apb.sv
 rtl/hbl_regs_cdc_line.sv
 rtl/hbl_regs_irq.sv
 rtl/hbl_xgtc_regs_tables.sv
+rtl/hbl_xgtc_regs_keys.sv
 rtl/hbl_xgtc_regs_counters.sv
 rtl/hbl_xgtc_regs_line.sv
 rtl/hbl_xgtc_regs.sv
