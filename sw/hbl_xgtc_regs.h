@@ -19,10 +19,18 @@
 #define HBL_XGTC_SN_DELAY_OFFSET            0x114u
 #define HBL_XGTC_SN_PAIR_OFFSET             0x118u
 #define HBL_XGTC_IND_OFFSET                 0x11Cu
+#define HBL_XGTC_KEY_COMMIT_OFFSET          0x130u
+#define HBL_XGTC_KEY_STATUS_OFFSET          0x134u
 #define HBL_XGTC_PLOAM_RX_STATUS_OFFSET     0x140u
 #define HBL_XGTC_PLOAM_RX_POP_OFFSET        0x144u
 #define HBL_XGTC_PLOAM_TX_CTRL_OFFSET       0x148u
 #define HBL_XGTC_PLOAM_TX_STATUS_OFFSET     0x14Cu
+
+/* key staging words, word k below HBL_XGTC_KEY_DATA_WORDS; write only,
+   they read 0 */
+
+#define HBL_XGTC_KEY_DATA_OFFSET(k)         (0x120u + 4u * (k))
+#define HBL_XGTC_KEY_DATA_WORDS             4u
 
 /* PLOAM windows, word k */
 
@@ -81,6 +89,16 @@
    of their non-idle XGEM frames, values as of the last snapshot */
 
 #define HBL_XGTC_TCONT_LOST_BYTES_OFFSET(a) (0x480u + 4u * (a))
+
+/* decryption counters, values as of the last snapshot: frames decrypted
+   with key slot s below HBL_XGTC_KEY_SLOTS, then the frames dropped for
+   their key */
+
+#define HBL_XGTC_DECRYPTED_OFFSET(s)        (0x500u + 4u * (s))
+#define HBL_XGTC_DROP_KEY_RESERVED_OFFSET   0x510u
+#define HBL_XGTC_DROP_KEY_INVALID_OFFSET    0x514u
+#define HBL_XGTC_DROP_KEY_TYPE_OFFSET       0x518u
+#define HBL_XGTC_DECRYPT_COUNTERS           7u
 
 /* reset values */
 
@@ -150,7 +168,8 @@
 #define HBL_XGTC_IRQ_LENGTH_MISMATCH_SHIFT   15u
 #define HBL_XGTC_IRQ_BUDGET_CUT_SHIFT        16u
 #define HBL_XGTC_IRQ_SN_PAIR_USED_SHIFT      17u
-#define HBL_XGTC_IRQ_MASK                    0x0003FFFFu
+#define HBL_XGTC_IRQ_XGEM_KEY_DROP_SHIFT     18u
+#define HBL_XGTC_IRQ_MASK                    0x0007FFFFu
 
 /* SNAPSHOT */
 
@@ -183,6 +202,28 @@
 #define HBL_XGTC_IND_DYING_GASP_MASK        0x00000001u
 #define HBL_XGTC_IND_RESERVED_SHIFT         1u
 #define HBL_XGTC_IND_RESERVED_MASK          0x000000FEu
+
+/* KEY_COMMIT: copies the staged key into the slot with the valid bit, or
+   clears the slot when valid is 0, and then clears the staged key */
+
+#define HBL_XGTC_KEY_COMMIT_SLOT_SHIFT      0u
+#define HBL_XGTC_KEY_COMMIT_SLOT_MASK       0x00000003u
+#define HBL_XGTC_KEY_COMMIT_VALID_SHIFT     31u
+#define HBL_XGTC_KEY_COMMIT_VALID_MASK      0x80000000u
+
+/* KEY_STATUS, one valid bit for each key slot */
+
+#define HBL_XGTC_KEY_STATUS_VALID_SHIFT     0u
+#define HBL_XGTC_KEY_STATUS_VALID_MASK      0x0000000Fu
+
+/* key slots: the first and second unicast keys, then the first and second
+   broadcast keys */
+
+#define HBL_XGTC_KEY_SLOTS                  4u
+#define HBL_XGTC_KEY_SLOT_UNICAST_1         0u
+#define HBL_XGTC_KEY_SLOT_UNICAST_2         1u
+#define HBL_XGTC_KEY_SLOT_BROADCAST_1       2u
+#define HBL_XGTC_KEY_SLOT_BROADCAST_2       3u
 
 /* PLOAM receive window */
 
@@ -222,6 +263,12 @@
 #define HBL_XGTC_PORT_ENTRY_PORT_ID_MASK    0x0000FFFFu
 #define HBL_XGTC_PORT_ENTRY_OMCI_SHIFT      16u
 #define HBL_XGTC_PORT_ENTRY_OMCI_MASK       0x00010000u
+#define HBL_XGTC_PORT_ENTRY_KEY_TYPE_SHIFT  17u
+#define HBL_XGTC_PORT_ENTRY_KEY_TYPE_MASK   0x00060000u
+#define HBL_XGTC_KEY_TYPE_NONE              0u
+#define HBL_XGTC_KEY_TYPE_UNICAST           1u
+#define HBL_XGTC_KEY_TYPE_BROADCAST         2u
+#define HBL_XGTC_KEY_TYPE_RESERVED          3u
 #define HBL_XGTC_PORT_ENTRY_VALID_SHIFT     31u
 #define HBL_XGTC_PORT_ENTRY_VALID_MASK      0x80000000u
 
