@@ -13,13 +13,17 @@ module tb_xgtc_regs #(
   localparam int MESSAGE_WORDS = 12;
   localparam int MESSAGE_BITS = 384;
   localparam int COUNTERS = 31;
-  // the T-CONT counters follow the counter table in the event fields, and
-  // the lost-byte counters follow them
-  localparam int COUNTED = COUNTERS + 2 * ALLOCS;
+  // the T-CONT counters follow the counter table in the event fields, the
+  // lost-byte counters follow them, and the decryption counters come last
   localparam int BYTE_COUNTERS = COUNTERS + ALLOCS;
+  localparam int DECRYPT_FIRST = COUNTERS + 2 * ALLOCS;
+  localparam int KEY_SLOTS = 4;
+  localparam int DROP_CAUSES = 3;
+  localparam int DECRYPT_COUNTERS = KEY_SLOTS + DROP_CAUSES;
+  localparam int COUNTED = DECRYPT_FIRST + DECRYPT_COUNTERS;
   localparam int TCONT_CODES = 32;
   localparam int LOST_BYTES_BITS = 18;
-  localparam int IRQ_BITS = 18;
+  localparam int IRQ_BITS = 19;
 
   localparam int PCLK_HALF = 5000;
   localparam int PCLK_PERIOD = 2 * PCLK_HALF;
@@ -41,6 +45,9 @@ module tb_xgtc_regs #(
   localparam addr_t SN_DELAY = 12'h114;
   localparam addr_t SN_PAIR = 12'h118;
   localparam addr_t IND = 12'h11C;
+  localparam addr_t KEY_DATA = 12'h120;
+  localparam addr_t KEY_COMMIT = 12'h130;
+  localparam addr_t KEY_STATUS = 12'h134;
   localparam addr_t PLOAM_RX_STATUS = 12'h140;
   localparam addr_t PLOAM_RX_POP = 12'h144;
   localparam addr_t PLOAM_TX_CTRL = 12'h148;
@@ -52,6 +59,7 @@ module tb_xgtc_regs #(
   localparam addr_t TCONT_LOST_BASE = 12'h380;
   localparam addr_t ALLOC_BASE = 12'h400;
   localparam addr_t LOST_BYTES_BASE = 12'h480;
+  localparam addr_t DECRYPT_BASE = 12'h500;
   localparam addr_t PORT_BASE = 12'h800;
 
   localparam data_t ID_EXPECTED = 32'h4858_0110;
@@ -60,7 +68,8 @@ module tb_xgtc_regs #(
       | 32'(Cfg.xgem_ports);
   localparam data_t ONU_ID_MASK = 32'h8000_03FF;
   localparam data_t ALLOC_MASK = 32'h8001_3FFF;
-  localparam data_t PORT_MASK = 32'h8001_FFFF;
+  localparam data_t PORT_MASK = 32'h8007_FFFF;
+  localparam int KEY_DATA_WORDS = 4;
 
   // interrupt bits
   localparam int HLEND_FAIL = 0;
@@ -81,7 +90,8 @@ module tb_xgtc_regs #(
   localparam int LENGTH_MISMATCH = 15;
   localparam int BUDGET_CUT = 16;
   localparam int SN_PAIR_USED = 17;
-  localparam data_t IRQ_ALL = 32'h0003_FFFF;
+  localparam int XGEM_KEY_DROP = 18;
+  localparam data_t IRQ_ALL = 32'h0007_FFFF;
 
   // clocks and resets
 
@@ -117,47 +127,49 @@ module tb_xgtc_regs #(
 
   // device under test
 
-  logic                                       [            11:0] paddr;
-  logic                                                          psel;
-  logic                                                          penable;
-  logic                                                          pwrite;
-  logic                                       [            31:0] pwdata;
-  logic                                       [             3:0] pstrb;
-  logic                                       [            31:0] prdata;
-  logic                                                          pready;
-  logic                                                          pslverr;
-  logic                                                          irq;
-  logic                                       [             9:0] onu_id;
-  logic                                                          onu_id_valid;
-  hbl_xgtc_pkg::hbl_alloc_entry_t             [      ALLOCS-1:0] alloc_table;
-  hbl_xgtc_pkg::hbl_port_entry_t              [       PORTS-1:0] port_table;
-  logic                                                          ploam_rd_en;
-  logic                                       [             3:0] ploam_rd_word;
-  logic                                                          ploam_rd_valid;
-  logic                                       [            31:0] ploam_rd_data;
-  logic                                                          ploam_pop;
-  logic                                       [             4:0] ploam_count;
-  hbl_xgtc_pkg::hbl_parse_event_t                                parse_events;
-  hbl_xgtc_pkg::hbl_bwmap_event_t                                bwmap_events;
-  hbl_xgtc_pkg::hbl_ploam_rx_event_t                             ploam_rx_events;
-  hbl_xgtc_pkg::hbl_xgem_rx_event_t                              xgem_rx_events;
-  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                    us_events;
-  logic                                       [      ALLOCS-1:0] lost_tconts;
-  logic                                                          lost_bytes_valid;
-  logic                                       [             4:0] lost_bytes_tcont;
+  logic                                       [               11:0] paddr;
+  logic                                                             psel;
+  logic                                                             penable;
+  logic                                                             pwrite;
+  logic                                       [               31:0] pwdata;
+  logic                                       [                3:0] pstrb;
+  logic                                       [               31:0] prdata;
+  logic                                                             pready;
+  logic                                                             pslverr;
+  logic                                                             irq;
+  logic                                       [                9:0] onu_id;
+  logic                                                             onu_id_valid;
+  hbl_xgtc_pkg::hbl_alloc_entry_t             [         ALLOCS-1:0] alloc_table;
+  hbl_xgtc_pkg::hbl_port_entry_t              [          PORTS-1:0] port_table;
+  logic                                                             ploam_rd_en;
+  logic                                       [                3:0] ploam_rd_word;
+  logic                                                             ploam_rd_valid;
+  logic                                       [               31:0] ploam_rd_data;
+  logic                                                             ploam_pop;
+  logic                                       [                4:0] ploam_count;
+  hbl_xgtc_pkg::hbl_parse_event_t                                   parse_events;
+  hbl_xgtc_pkg::hbl_bwmap_event_t                                   bwmap_events;
+  hbl_xgtc_pkg::hbl_ploam_rx_event_t                                ploam_rx_events;
+  hbl_xgtc_pkg::hbl_xgem_rx_event_t                                 xgem_rx_events;
+  hbl_xgtc_us_framer_pkg::hbl_xgtc_us_event_t                       us_events;
+  logic                                       [         ALLOCS-1:0] lost_tconts;
+  logic                                                             lost_bytes_valid;
+  logic                                       [                4:0] lost_bytes_tcont;
   logic                                       [LOST_BYTES_BITS-1:0] lost_bytes;
-  logic                                       [             3:0] fec_on;
-  logic                                       [             8:0] ind;
-  logic                                       [MESSAGE_BITS-1:0] ploam_tx_message;
-  logic                                                          ploam_tx_push;
-  logic                                       [             3:0] ploam_tx_count;
-  logic                                       [            15:0] sn_delay;
-  logic                                                          pair_commit;
-  logic                                                          commit_refused;
-  logic                                                          pair_busy;
-  logic                                                          pair_bank;
-  logic                                       [            15:0] pair_delay;
-  logic                                       [MESSAGE_BITS-1:0] ploam_default;
+  logic                                       [                3:0] fec_on;
+  logic                                       [                8:0] ind;
+  logic                                       [   MESSAGE_BITS-1:0] ploam_tx_message;
+  logic                                                             ploam_tx_push;
+  logic                                       [                3:0] ploam_tx_count;
+  logic                                       [               15:0] sn_delay;
+  logic                                                             pair_commit;
+  logic                                                             commit_refused;
+  logic                                                             pair_busy;
+  logic                                                             pair_bank;
+  logic                                       [               15:0] pair_delay;
+  logic                                       [   MESSAGE_BITS-1:0] ploam_default;
+  hbl_xgtc_pkg::hbl_key_slot_t                [      KEY_SLOTS-1:0] key_slots;
+  hbl_xgtc_pkg::hbl_xgem_decrypt_event_t                            decrypt_events;
 
   hbl_xgtc_regs #(
       .Cfg(Cfg)
@@ -181,6 +193,7 @@ module tb_xgtc_regs #(
       .onu_id_valid    (onu_id_valid),
       .alloc_table     (alloc_table),
       .port_table      (port_table),
+      .key_slots       (key_slots),
       .ploam_rd_en     (ploam_rd_en),
       .ploam_rd_word   (ploam_rd_word),
       .ploam_rd_valid  (ploam_rd_valid),
@@ -191,6 +204,7 @@ module tb_xgtc_regs #(
       .bwmap_events    (bwmap_events),
       .ploam_rx_events (ploam_rx_events),
       .xgem_rx_events  (xgem_rx_events),
+      .decrypt_events  (decrypt_events),
       .us_events       (us_events),
       .lost_tconts     (lost_tconts),
       .lost_bytes_valid(lost_bytes_valid),
@@ -245,6 +259,9 @@ module tb_xgtc_regs #(
   data_t m_default[MESSAGE_WORDS];
   data_t m_alloc[ALLOCS];
   data_t m_port[PORTS];
+  data_t m_key_data[KEY_DATA_WORDS];
+  bit m_slot_valid[KEY_SLOTS];
+  logic [127:0] m_slot_key[KEY_SLOTS];
 
   function automatic void model_line_reset();
     m_onu_id     = '0;
@@ -258,6 +275,9 @@ module tb_xgtc_regs #(
     foreach (m_default[i]) m_default[i] = '0;
     foreach (m_alloc[i]) m_alloc[i] = '0;
     foreach (m_port[i]) m_port[i] = '0;
+    foreach (m_key_data[i]) m_key_data[i] = '0;
+    foreach (m_slot_valid[i]) m_slot_valid[i] = 1'b0;
+    foreach (m_slot_key[i]) m_slot_key[i] = '0;
   endfunction
 
   function automatic bit in_range(addr_t addr, addr_t base, int words);
@@ -267,7 +287,8 @@ module tb_xgtc_regs #(
   function automatic addr_t counter_addr(int k);
     if (k < COUNTERS) return COUNTER_BASE + addr_t'(4 * k);
     if (k < BYTE_COUNTERS) return TCONT_LOST_BASE + addr_t'(4 * (k - COUNTERS));
-    return LOST_BYTES_BASE + addr_t'(4 * (k - BYTE_COUNTERS));
+    if (k < DECRYPT_FIRST) return LOST_BYTES_BASE + addr_t'(4 * (k - BYTE_COUNTERS));
+    return DECRYPT_BASE + addr_t'(4 * (k - DECRYPT_FIRST));
   endfunction
 
   function automatic int index_of(addr_t addr, addr_t base);
@@ -281,8 +302,18 @@ module tb_xgtc_regs #(
         in_range(addr, ALLOC_BASE, ALLOCS) || in_range(addr, PORT_BASE, PORTS);
   endfunction
 
+  // key word k holds key bytes 4k to 4k + 3, byte 0 being bits 127:120
+  function automatic logic [127:0] staged_key();
+    return {m_key_data[0], m_key_data[1], m_key_data[2], m_key_data[3]};
+  endfunction
+
   function automatic void model_write(addr_t addr, data_t data);
     case (addr)
+      KEY_COMMIT: begin
+        m_slot_valid[data[1:0]] = data[31];
+        m_slot_key[data[1:0]]   = data[31] ? staged_key() : '0;
+        foreach (m_key_data[i]) m_key_data[i] = '0;
+      end
       ONU_ID: m_onu_id = data & ONU_ID_MASK;
       IRQ_ENABLE: m_irq_enable = data & IRQ_ALL;
       FEC_CTRL: m_fec = data & 32'h0000_000F;
@@ -302,6 +333,7 @@ module tb_xgtc_regs #(
         if (in_range(addr, ALLOC_BASE, ALLOCS))
           m_alloc[index_of(addr, ALLOC_BASE)] = data & ALLOC_MASK;
         if (in_range(addr, PORT_BASE, PORTS)) m_port[index_of(addr, PORT_BASE)] = data & PORT_MASK;
+        if (in_range(addr, KEY_DATA, KEY_DATA_WORDS)) m_key_data[index_of(addr, KEY_DATA)] = data;
       end
     endcase
   endfunction
@@ -316,6 +348,7 @@ module tb_xgtc_regs #(
       SN_DELAY: value = m_sn_delay;
       SN_PAIR: value = {pair_busy, 14'd0, m_bank, m_pair_delay[15:0]};
       IND: value = m_ind;
+      KEY_STATUS: for (int s = 0; s < KEY_SLOTS; s++) value[s] = m_slot_valid[s];
       default: begin
         if (in_range(addr, PLOAM_TX_DATA, MESSAGE_WORDS))
           value = m_staged[index_of(addr, PLOAM_TX_DATA)];
@@ -350,8 +383,19 @@ module tb_xgtc_regs #(
     end
     for (int p = 0; p < PORTS; p++) begin
       if (port_table[p].valid != m_port[p][31] || port_table[p].port_id != m_port[p][15:0]
-          || port_table[p].omci != m_port[p][16])
+          || port_table[p].omci != m_port[p][16] || port_table[p].key_type != m_port[p][18:17])
         fail($sformatf("port_table[%0d]", p));
+    end
+    for (int s = 0; s < KEY_SLOTS; s++) begin
+      if (key_slots[s].valid != m_slot_valid[s] || key_slots[s].key != m_slot_key[s])
+        fail($sformatf(
+             "key_slots[%0d] valid %0d key 0x%032h, expected %0d 0x%032h",
+             s,
+             key_slots[s].valid,
+             key_slots[s].key,
+             m_slot_valid[s],
+             m_slot_key[s]
+             ));
     end
   endtask
 
@@ -429,8 +473,8 @@ module tb_xgtc_regs #(
   // and delay into the bank not in force and flips the bank, or is refused
   // while busy; a line reset clears both, an APB reset neither
 
-  logic [MESSAGE_BITS-1:0] bank_message[2];
-  logic [            15:0] bank_delay  [2];
+  logic [MESSAGE_BITS-1:0] bank_message [2];
+  logic [            15:0] bank_delay   [2];
   int                      commits_seen;
 
   always @(posedge clk_line or negedge rst_line_n) begin
@@ -459,10 +503,11 @@ module tb_xgtc_regs #(
 
   localparam int EVENT_FIELDS = BYTE_COUNTERS;
 
-  bit                             events_on;
-  int unsigned                    event_percent;
-  longint                         expected_counts[COUNTED];
-  logic        [EVENT_FIELDS-1:0] forced_events;
+  bit                                 events_on;
+  int unsigned                        event_percent;
+  longint                             expected_counts[COUNTED];
+  logic        [    EVENT_FIELDS-1:0] forced_events;
+  logic        [DECRYPT_COUNTERS-1:0] forced_decrypt;
 
   // event field k feeds counter k, in the order of the counter table
   task automatic drive_event_fields(logic [EVENT_FIELDS-1:0] fields);
@@ -502,6 +547,17 @@ module tb_xgtc_regs #(
     lost_tconts <= fields[EVENT_FIELDS-1:COUNTERS];
   endtask
 
+  // decryption field k feeds decryption counter k: the frames decrypted with
+  // each slot, then the three drop causes
+  task automatic drive_decrypt_fields(logic [DECRYPT_COUNTERS-1:0] fields);
+    decrypt_events <= '{
+        frame_decrypted: fields[KEY_SLOTS-1:0],
+        drop_key_reserved: fields[KEY_SLOTS],
+        drop_key_invalid: fields[KEY_SLOTS+1],
+        drop_key_type: fields[KEY_SLOTS+2]
+    };
+  endtask
+
   // lost bytes of one allocation a cycle, for any T-CONT code, with random
   // values while not valid
   task automatic drive_lost_bytes();
@@ -520,12 +576,14 @@ module tb_xgtc_regs #(
   always @(posedge clk_line or negedge rst_line_n) begin
     if (!rst_line_n) begin
       drive_event_fields('0);
+      drive_decrypt_fields('0);
       lost_bytes_valid <= 1'b0;
       lost_bytes_tcont <= '0;
       lost_bytes       <= '0;
       foreach (expected_counts[i]) expected_counts[i] = 0;
     end else begin
       logic [EVENT_FIELDS-1:0] fields;
+      logic [DECRYPT_COUNTERS-1:0] decrypt_fields;
       drive_lost_bytes();
       fields = forced_events;
       if (events_on) begin
@@ -535,6 +593,19 @@ module tb_xgtc_regs #(
       end
       for (int k = 0; k < EVENT_FIELDS; k++) if (fields[k]) expected_counts[k]++;
       drive_event_fields(fields);
+
+      // at most one frame leaves the decryption stage in a cycle, decrypted
+      // or dropped, but the two groups are drawn apart to reach both adders
+      decrypt_fields = forced_decrypt;
+      if (events_on) begin
+        if ($urandom_range(0, 99) < event_percent)
+          decrypt_fields[$urandom_range(0, KEY_SLOTS-1)] = 1'b1;
+        if ($urandom_range(0, 99) < event_percent)
+          decrypt_fields[KEY_SLOTS+$urandom_range(0, DROP_CAUSES-1)] = 1'b1;
+      end
+      for (int k = 0; k < DECRYPT_COUNTERS; k++)
+      if (decrypt_fields[k]) expected_counts[DECRYPT_FIRST+k]++;
+      drive_decrypt_fields(decrypt_fields);
     end
   end
 
@@ -632,6 +703,9 @@ module tb_xgtc_regs #(
     read_check(PLOAM_RX_POP, '0);
     read_check(PLOAM_TX_CTRL, '0);
     read_check(PLOAM_TX_STATUS, '0);
+    for (int k = 0; k < KEY_DATA_WORDS; k++) read_check(KEY_DATA + addr_t'(4 * k), '0);
+    read_check(KEY_COMMIT, '0);
+    read_check(KEY_STATUS, '0);
     for (int k = 0; k < 14; k++) read_check(PLOAM_RX_DATA + addr_t'(4 * k), '0);
     for (int k = 0; k < MESSAGE_WORDS; k++) begin
       read_check(PLOAM_TX_DATA + addr_t'(4 * k), '0);
@@ -649,7 +723,7 @@ module tb_xgtc_regs #(
     holes = '{
         12'h00C,
         12'h0FC,
-        12'h120,
+        12'h138,
         12'h13C,
         12'h150,
         12'h17C,
@@ -664,7 +738,10 @@ module tb_xgtc_regs #(
     };
     if (ALLOCS < 32) holes.push_back(TCONT_LOST_BASE + addr_t'(4 * ALLOCS));
     if (ALLOCS < 32) holes.push_back(LOST_BYTES_BASE + addr_t'(4 * ALLOCS));
-    holes.push_back(LOST_BYTES_BASE + 12'h080);
+    if (ALLOCS < 32) holes.push_back(LOST_BYTES_BASE + 12'h07C);
+    holes.push_back(DECRYPT_BASE + addr_t'(4 * DECRYPT_COUNTERS));
+    holes.push_back(DECRYPT_BASE + 12'h07C);
+    holes.push_back(DECRYPT_BASE + 12'h0FC);
     holes.push_back(ALLOC_BASE + addr_t'(4 * ALLOCS));
     holes.push_back(PORT_BASE + addr_t'(4 * PORTS));
     foreach (holes[i]) begin
@@ -696,6 +773,13 @@ module tb_xgtc_regs #(
     if (last_result != RESULT_OK) fail("write to PLOAM_DEFAULT0 refused");
     read_check(PLOAM_DEFAULT, m_default[0]);
     read_check(COUNTER_BASE + 12'h10, '0);
+    apb_transfer(1'b1, KEY_STATUS, 32'hFFFF_FFFF);
+    if (last_result != RESULT_OK) fail("write to KEY_STATUS refused");
+    read_check(KEY_STATUS, '0);
+    apb_transfer(1'b1, DECRYPT_BASE + 12'h018, 32'hFFFF_FFFF);
+    if (last_result != RESULT_OK) fail("write to a decryption counter refused");
+    read_check(DECRYPT_BASE + 12'h018, '0);
+    check_outputs();
   endtask
 
   task automatic fields_phase();
@@ -763,7 +847,8 @@ module tb_xgtc_regs #(
         data_t seen;
         seen = {
           port_table[watch_port].valid,
-          14'd0,
+          12'd0,
+          port_table[watch_port].key_type,
           port_table[watch_port].omci,
           port_table[watch_port].port_id
         };
@@ -800,6 +885,192 @@ module tb_xgtc_regs #(
       watch_alloc = -1;
       watch_port  = -1;
     end
+  endtask
+
+  // key slots
+
+  // Changes are sampled at the falling edges and timed in line cycles from
+  // the line side's take of the access, the same way for a key commit as for
+  // an ONU_ID write.
+  typedef hbl_xgtc_pkg::hbl_key_slot_t [KEY_SLOTS-1:0] slots_t;
+
+  slots_t       slots_seen;
+  logic   [9:0] onu_id_seen;
+  int           since_take;
+  int           slot_changes;
+  int           slot_change_cycle;
+  int           onu_id_change_cycle;
+  int           write_cycle;
+
+  initial begin
+    slots_seen   = '0;
+    onu_id_seen  = '0;
+    since_take   = 0;
+    slot_changes = 0;
+    forever begin
+      @(negedge clk_line);
+      if (key_slots != slots_seen) begin
+        slot_changes++;
+        slot_change_cycle = since_take;
+      end
+      if (onu_id != onu_id_seen) onu_id_change_cycle = since_take;
+      slots_seen  = key_slots;
+      onu_id_seen = onu_id;
+      since_take  = dut.u_line.u_port.take ? 0 : since_take + 1;
+    end
+  end
+
+  function automatic data_t commit_word(int slot, bit valid);
+    return (random_word() & 32'h7FFF_FFFC) | (data_t'(valid) << 31) | data_t'(slot);
+  endfunction
+
+  // a commit changes its slot whole at one edge, in the cycle an ordinary
+  // register write lands, and leaves the other slots alone
+  task automatic commit_key(int slot, bit valid);
+    slots_t previous;
+    int     changes_before;
+    bit     moves;
+    previous       = key_slots;
+    changes_before = slot_changes;
+    write_ok(KEY_COMMIT, commit_word(slot, valid));
+    line_idle(2);
+    moves = key_slots != previous;
+    check_outputs();
+    if (slot_changes != changes_before + int'(moves))
+      fail($sformatf("commit to slot %0d seen in %0d steps", slot, slot_changes - changes_before));
+    if (moves && slot_change_cycle != write_cycle)
+      fail($sformatf(
+           "commit to slot %0d landed %0d cycles after the take, a write %0d",
+           slot,
+           slot_change_cycle,
+           write_cycle
+           ));
+    read_check(KEY_STATUS, model_read(KEY_STATUS));
+  endtask
+
+  task automatic stage_key(logic [127:0] key);
+    for (int k = 0; k < KEY_DATA_WORDS; k++) write_ok(KEY_DATA + addr_t'(4 * k), key[127-32*k-:32]);
+  endtask
+
+  function automatic logic [127:0] random_key();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  task automatic fill_slots();
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      stage_key(random_key());
+      commit_key(slot, 1'b1);
+    end
+  endtask
+
+  task automatic key_phase();
+    int order[KEY_SLOTS];
+
+    // the cycle in which an ONU_ID write lands, for reference
+    write_ok(ONU_ID, m_onu_id ^ 32'h0000_0001);
+    line_idle(2);
+    write_cycle = onu_id_change_cycle;
+    check_outputs();
+
+    // every slot in turn; staging reaches no slot, and no key reads back
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) begin
+      stage_key(random_key());
+      for (int k = 0; k < KEY_DATA_WORDS; k++) read_check(KEY_DATA + addr_t'(4 * k), '0);
+      read_check(KEY_COMMIT, '0);
+      check_outputs();
+      commit_key(order[i], 1'b1);
+      read_check(KEY_COMMIT, '0);
+    end
+    read_check(KEY_STATUS, 32'h0000_000F);
+
+    // byte 0 of the key is the top byte of KEY_DATA0
+    for (int k = 0; k < KEY_DATA_WORDS; k++)
+      write_ok(KEY_DATA + addr_t'(4 * k), {8'(4 * k), 8'(4 * k + 1), 8'(4 * k + 2), 8'(4 * k + 3)});
+    commit_key(1, 1'b1);
+    if (key_slots[1].key != 128'h0001_0203_0405_0607_0809_0A0B_0C0D_0E0F) fail("key byte order");
+
+    // a commit clears the staging, so a second one installs key 0
+    commit_key(2, 1'b1);
+    if (key_slots[2] != {1'b1, 128'h0}) fail("staging kept after a commit");
+
+    // a word written alone, and the last write of a word
+    write_ok(KEY_DATA + 12'h008, random_word());
+    commit_key(3, 1'b1);
+    write_ok(KEY_DATA + 12'h00C, random_word());
+    write_ok(KEY_DATA + 12'h00C, random_word());
+    write_ok(KEY_DATA, random_word());
+    commit_key(0, 1'b1);
+
+    // valid 0 clears the slot whatever is staged, and clears the staging
+    fill_slots();
+    for (int slot = 0; slot < KEY_SLOTS; slot++) begin
+      stage_key(random_key());
+      commit_key(slot, 1'b0);
+      if (key_slots[slot] != '0) fail($sformatf("slot %0d not cleared", slot));
+      commit_key(slot, 1'b0);
+    end
+    read_check(KEY_STATUS, '0);
+    commit_key(3, 1'b1);
+    commit_key(3, 1'b0);
+
+    // random staging and commits
+    for (int i = 0; i < 200; i++) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: commit_key($urandom_range(0, KEY_SLOTS - 1), 1'($urandom_range(0, 1)));
+        1: read_check(KEY_STATUS, model_read(KEY_STATUS));
+        default:
+        write_ok(KEY_DATA + addr_t'(4 * $urandom_range(0, KEY_DATA_WORDS - 1)), random_word());
+      endcase
+    end
+    check_outputs();
+
+    // the key type of a Port-ID entry reads back and reaches the table
+    for (int key_type = 0; key_type < 4; key_type++) begin
+      for (int i = 0; i < 4; i++) begin
+        addr_t addr;
+        addr = PORT_BASE + addr_t'(4 * $urandom_range(0, PORTS - 1));
+        write_ok(addr, (random_word() & ~32'h0006_0000) | (data_t'(key_type) << 17));
+        read_check(addr, model_read(addr));
+      end
+      check_outputs();
+    end
+  endtask
+
+  // a line reset clears the slots and the staging; an APB reset alone keeps
+  // both
+  task automatic key_reset_phase();
+    fill_slots();
+    write_ok(KEY_DATA, random_word());
+    write_ok(KEY_DATA + 12'h00C, random_word());
+    idle(2);
+    apb_reset($urandom_range(100, 50_000));
+    apb_resume();
+    @(posedge pclk);
+    check_outputs();
+    read_check(KEY_STATUS, 32'h0000_000F);
+    commit_key(1, 1'b1);
+
+    fill_slots();
+    write_ok(KEY_DATA + 12'h004, random_word());
+    line_reset_n = 1'b0;
+    @(negedge rst_line_n);
+    #1;
+    model_line_reset();
+    pair_busy = 1'b0;
+    if (key_slots != '0) fail("key slots kept in a line reset");
+    check_outputs();
+    #($urandom_range(100, 20_000));
+    line_reset_n = 1'b1;
+    wait (rst_line_n);
+    idle(QUIET_CYCLES + 1);
+    check_reset_values();
+    commit_key(2, 1'b1);
+    if (key_slots[2] != {1'b1, 128'h0}) fail("staging kept in a line reset");
+    commit_key(2, 1'b0);
   endtask
 
   task automatic read_counters(output data_t values[COUNTED]);
@@ -936,6 +1207,71 @@ module tb_xgtc_regs #(
       read_check(IRQ_STATUS, '0);
     end
     write_ok(IRQ_ENABLE, '0);
+    decrypt_irq_phase();
+  endtask
+
+  // every drop cause sets XGEM_KEY_DROP, and a decrypted frame sets nothing
+  task automatic decrypt_irq_phase();
+    data_t status;
+
+    for (int field = 0; field < DECRYPT_COUNTERS; field++) begin
+      data_t bits;
+      bits = (field >= KEY_SLOTS) ? 32'h1 << XGEM_KEY_DROP : '0;
+      write_ok(IRQ_ENABLE, bits);
+      @(posedge clk_line);
+      #1 forced_decrypt = DECRYPT_COUNTERS'(1) << field;
+      @(posedge clk_line);
+      #1 forced_decrypt = '0;
+      line_idle(6);
+      read_check(IRQ_STATUS, bits);
+      idle(4);
+      if (irq != (bits != 0)) fail($sformatf("irq %0d after decryption field %0d", irq, field));
+      write_ok(IRQ_STATUS, '0);
+      read_check(IRQ_STATUS, bits);
+      write_ok(IRQ_STATUS, bits);
+      read_check(IRQ_STATUS, '0);
+      idle(4);
+      if (irq) fail("irq high after clear");
+    end
+
+    // masked, the bit is kept without raising irq
+    write_ok(IRQ_ENABLE, IRQ_ALL & ~(32'h1 << XGEM_KEY_DROP));
+    forced_decrypt[KEY_SLOTS+1] = 1'b1;
+    line_idle(2);
+    forced_decrypt = '0;
+    line_idle(6);
+    read_check(IRQ_STATUS, 32'h1 << XGEM_KEY_DROP);
+    idle(4);
+    if (irq) fail("irq high for a masked key drop");
+    write_ok(IRQ_ENABLE, 32'h1 << XGEM_KEY_DROP);
+    idle(4);
+    if (!irq) fail("irq low once the key drop is unmasked");
+    write_ok(IRQ_STATUS, IRQ_ALL);
+
+    // a drop whose last pulse lands in the cycle of the clearing write keeps
+    // its bit
+    for (int field = KEY_SLOTS; field < DECRYPT_COUNTERS; field++) begin
+      @(posedge clk_line);
+      #1 forced_decrypt = DECRYPT_COUNTERS'(1) << field;
+      line_idle(4);
+      fork
+        write_ok(IRQ_STATUS, IRQ_ALL);
+        begin
+          do begin
+            @(posedge clk_line);
+            #1;
+          end while (!dut.u_line.u_port.take);
+          forced_decrypt = '0;
+        end
+      join
+      line_idle(6);
+      read_ok(IRQ_STATUS, status);
+      if (status != (32'h1 << XGEM_KEY_DROP))
+        fail($sformatf("drop %0d left IRQ_STATUS 0x%05h", field, status));
+      write_ok(IRQ_STATUS, IRQ_ALL);
+      read_check(IRQ_STATUS, '0);
+    end
+    write_ok(IRQ_ENABLE, '0);
   endtask
 
   task automatic ploam_rx_phase();
@@ -983,8 +1319,8 @@ module tb_xgtc_regs #(
   // SN_PAIR, with the bank busy for some of them
   task automatic pair_phase(int pushes_expected);
     for (int i = 0; i < 8; i++) begin
-      int  commits_before;
-      bit  busy;
+      int commits_before;
+      bit busy;
       data_t delay;
       busy  = (i % 3) == 2;
       delay = (i == 0) ? 32'h0000_FFFF : (i == 1) ? 32'h0 : random_word();
@@ -1229,6 +1565,7 @@ module tb_xgtc_regs #(
     events_on      = 1'b0;
     event_percent  = 0;
     forced_events  = '0;
+    forced_decrypt = '0;
     ploam_tx_count = '0;
     pair_busy      = 1'b0;
     pops_seen      = 0;
@@ -1249,6 +1586,7 @@ module tb_xgtc_regs #(
     decode_phase();
     fields_phase();
     table_phase();
+    key_phase();
     snapshot_phase();
     irq_phase();
     ploam_rx_phase();
@@ -1257,6 +1595,7 @@ module tb_xgtc_regs #(
     fields_phase();
     apb_reset_phase(20);
     clock_stop_phase();
+    key_reset_phase();
     snapshot_phase();
     check_outputs();
 
