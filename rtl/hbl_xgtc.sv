@@ -181,6 +181,13 @@ module hbl_xgtc #(
   logic [TCONT_BITS-1:0] lost_bytes_tcont;
   logic [BUDGET_BITS-1:0] lost_bytes;
   logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count;
+  // the key slots serve the decryption stage, which is not in place yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  hbl_key_slot_t [KEY_SLOTS-1:0] key_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hbl_xgem_decrypt_event_t decrypt_events;
+
+  assign decrypt_events = '0;
 
   hbl_xgtc_regs #(
       .Cfg(Cfg)
@@ -204,6 +211,7 @@ module hbl_xgtc #(
       .onu_id_valid    (onu_id_valid),
       .alloc_table     (alloc_table),
       .port_table      (port_table),
+      .key_slots       (key_slots),
       .ploam_rd_en     (ploam_rd_en),
       .ploam_rd_word   (ploam_rd_word),
       .ploam_rd_valid  (ploam_rd_valid),
@@ -214,6 +222,7 @@ module hbl_xgtc #(
       .bwmap_events    (bwmap_events),
       .ploam_rx_events (ploam_rx_events),
       .xgem_rx_events  (xgem_rx_events),
+      .decrypt_events  (decrypt_events),
       .us_events       (us_events),
       .lost_tconts     (lost_tconts),
       .lost_bytes_valid(lost_bytes_valid),

@@ -52,6 +52,7 @@ rtl/hbl_xgem_tx.sv
 rtl/hbl_xgtc_ploam_tx.sv
 rtl/hbl_xgtc_us_framer.sv
 rtl/hbl_xgtc_regs_tables.sv
+rtl/hbl_xgtc_regs_keys.sv
 rtl/hbl_xgtc_regs_counters.sv
 rtl/hbl_xgtc_regs_line.sv
 rtl/hbl_xgtc_regs.sv
