@@ -5,10 +5,14 @@
 #include <climits>
 #include <cstdint>
 #include <deque>
+#include <fstream>
+#include <map>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
+#include "aes128.h"
 #include "hbl_model.h"
 
 namespace hbl_model {
@@ -77,6 +81,37 @@ uint64_t xgem_field(const XgemHeader& header);
 XgemHeader xgem_header_of(uint64_t field);
 uint32_t us_header_field(uint32_t onu_id, uint32_t ind);
 
+// XGEM encryption
+
+enum KeyType : unsigned { kKeyNone = 0, kKeyUnicast = 1, kKeyBroadcast = 2, kKeyReserved = 3 };
+constexpr unsigned kKeySlots = 4;
+constexpr unsigned kKeyIndexReserved = 3;
+constexpr uint64_t kDecryptLatency = 12;  // line cycles the stage adds to every beat
+
+// slots 0 and 1 hold unicast keys 1 and 2, slots 2 and 3 the broadcast ones
+inline unsigned key_slot(unsigned key_type, unsigned key_index) {
+  return unsigned(key_type == kKeyBroadcast) << 1 | unsigned(key_index == 2);
+}
+
+struct KeySlot {
+  bool valid = false;
+  aes::Key key{};
+  bool operator==(const KeySlot& other) const { return valid == other.valid && key == other.key; }
+};
+using KeySlots = std::array<KeySlot, kKeySlots>;
+
+// OLT side: its keys by slot and the key type of each Port-ID. A frame with
+// key index 1 or 2 is sent encrypted when its port has a unicast or
+// broadcast key type and the slot holds a key, and in clear otherwise.
+struct OltKeys {
+  KeySlots slots;
+  std::map<uint32_t, unsigned> port_key_type;  // absent: kKeyNone
+  void set(unsigned slot, const aes::Key& key);
+  unsigned key_type(uint32_t port_id) const;
+  // the key of a frame, nullptr when it is sent in clear
+  const aes::Key* key_for(uint32_t port_id, unsigned key_index) const;
+};
+
 using PloamMessage = std::array<uint8_t, kPloamBytes>;
 // ONU-ID in the low 10 bits of the first two bytes, the rest random
 PloamMessage random_ploam(std::mt19937_64& rng, uint32_t onu_id);
@@ -107,6 +142,10 @@ struct XgtcFrameSpec {
   uint32_t remainder = 0;
   // XGS-PON: the last word of the frame, after the payload
   uint32_t trailer = 0;
+  // OLT keys: when set, the listed frames are encrypted for the frame
+  // `sfc`; the keys must outlive build_frame
+  const OltKeys* keys = nullptr;
+  uint64_t sfc = 0;
 };
 
 struct PlacedXgem {
@@ -114,8 +153,13 @@ struct PlacedXgem {
   XgemHeader header;    // as intended, pli = SDU length
   uint64_t flip = 0;
   int pli_override = -1;
-  std::vector<uint8_t> sdu;
+  std::vector<uint8_t> sdu;  // plaintext
   bool filler = false;
+  // OLT encryption: the slot and key used and the payload as sent
+  bool encrypted = false;
+  unsigned slot = 0;
+  aes::Key key{};
+  std::vector<uint8_t> sent;  // equal to sdu when not encrypted
 };
 
 struct XgtcFrame {
@@ -126,6 +170,9 @@ struct XgtcFrame {
 
 uint32_t header_bytes(unsigned bwmap_len, unsigned ploam_count);
 XgtcFrame build_frame(const XgtcFrameSpec& spec);
+// Encrypts the listed frames of a frame built in clear, for SFC `sfc`, and
+// returns how many. Filler frames and key indices 0 and 3 stay in clear.
+unsigned encrypt_frame(XgtcFrame& frame, const OltKeys& keys, uint64_t sfc);
 
 // random content
 
@@ -189,6 +236,7 @@ struct PortEntry {
   bool valid = false;
   uint32_t port_id = 0;
   bool omci = false;
+  unsigned key_type = kKeyNone;  // bits 18:17 of the entry
 };
 
 struct AllocEntry {
@@ -222,6 +270,8 @@ struct OnuConfig {
 
 // whether a valid entry holds the Port-ID, and its OMCI mark
 bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci);
+// the same with the key type, the OR of the matching entries' types
+bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci, unsigned& key_type);
 // T-CONT index of the lowest valid entry with the Alloc-ID, or -1
 int alloc_lookup(const OnuConfig& config, uint32_t alloc_id);
 
@@ -295,6 +345,7 @@ struct XgemBeat {
 struct XgemRx {
   XgemHeader header;
   bool omci = false;
+  unsigned key_type = kKeyNone;  // of the Port-ID lookup
   bool errored = false;
   uint64_t sfc = 0;
   uint32_t hdr_word = 0;
@@ -314,6 +365,10 @@ struct EventCounts {
   uint64_t hdr_corrected = 0, loss_hec = 0, loss_errored = 0, loss_pli = 0;
   uint64_t alloc_corrected = 0, alloc_fail = 0, alloc_matched = 0, chain_orphan = 0, fwi = 0;
   uint64_t burst_dropped = 0, allocs_dropped = 0, sn_pair_used = 0;
+  // decryption stage: frames leaving the port decrypted per slot, and drops
+  std::array<uint64_t, kKeySlots> frame_decrypted{};
+  uint64_t drop_key_reserved = 0, drop_key_invalid = 0, drop_key_type = 0;
+  uint64_t key_drops() const { return drop_key_reserved + drop_key_invalid + drop_key_type; }
   EventCounts& operator+=(const EventCounts& other);
   bool operator==(const EventCounts& other) const;
   std::string describe() const;
@@ -465,6 +520,59 @@ class GrantChecker {
 std::array<uint64_t, 21> counter_registers(const EventCounts& counts);
 // IRQ_STATUS bits that the counts raise
 uint32_t irq_bits(const EventCounts& counts);
+// DECRYPT counters at 0x500: frames decrypted with slots 0 to 3, then the
+// drops for key index 3, slot not valid and key type
+std::array<uint64_t, 7> decrypt_registers(const EventCounts& counts);
+// the receiver's totals with the port's events in place of its delivered
+// and errored counts, as the registers count them behind the stage
+EventCounts port_totals(const EventCounts& receiver, const EventCounts& port);
+
+// ONU side: the decryption stage
+
+enum class KeyOutcome { kClear, kDecrypted, kDropReserved, kDropType, kDropInvalid };
+const char* outcome_name(KeyOutcome outcome);
+
+struct KeyDecision {
+  KeyOutcome outcome = KeyOutcome::kClear;
+  unsigned slot = 0;
+  aes::Key key{};
+  bool dropped() const { return outcome != KeyOutcome::kClear && outcome != KeyOutcome::kDecrypted; }
+};
+
+// the checks of a frame's first beat, in the stage's order
+KeyDecision key_decision(unsigned key_index, unsigned key_type, const KeySlots& slots);
+// the frame as it leaves the port: the payload decrypted for kDecrypted,
+// unchanged otherwise (a truncated frame up to its last byte)
+XgemRx decrypt_frame(const XgemRx& frame, const KeyDecision& decision);
+// the port events of one frame
+void count_outcome(const XgemRx& frame, const KeyDecision& decision, EventCounts& counts);
+
+// The ONU's key slots over line cycles. A commit in cycle c (the register
+// changes at the edge ending c) serves first beats from cycle c + 1, and a
+// first beat in cycle c itself sees the previous contents.
+class KeySlotHistory {
+ public:
+  KeySlotHistory() : versions_{{0, KeySlots{}}} {}
+  void commit(uint64_t cycle, unsigned slot, bool valid, const aes::Key& key);
+  void clear(uint64_t cycle, unsigned slot) { commit(cycle, slot, false, aes::Key{}); }
+  // a line reset in cycle c clears every slot for first beats from c + 1
+  void line_reset(uint64_t cycle);
+  // what a first beat at the stage input in `stage_cycle` uses
+  const KeySlots& at(uint64_t stage_cycle) const;
+  const KeySlots& latest() const { return versions_.back().second; }
+  // the contents in force at some cycle of first .. last, in order
+  std::vector<const KeySlots*> during(uint64_t first, uint64_t last) const;
+  size_t commits() const { return versions_.size() - 1; }
+
+ private:
+  // contents from a cycle on, in cycle order
+  std::vector<std::pair<uint64_t, KeySlots>> versions_;
+};
+
+// one line of the decryption dump: SFC in hex, hdr_word in decimal, the key,
+// the payload as received and as delivered ("-" when empty)
+std::string decrypt_dump_line(uint64_t sfc, uint32_t hdr_word, const aes::Key& key,
+                              const std::vector<uint8_t>& ciphertext, const std::vector<uint8_t>& delivered);
 
 // Scoreboard of the XGEM stream against the predicted frames. A truncated
 // frame must carry every byte that arrived, and may end on a beat with TKEEP
@@ -483,25 +591,54 @@ struct XgemUser {
 
 XgemUser user_of(const XgemRx& frame);
 
+//
+// With the decryption stage (set_decrypt), frames are expected as the
+// receiver gives them and each is decided at the port: a packet is matched
+// to its frame by SFC and hdr_word, it must be delivered under the slots in
+// force at its first beat's cycle minus kDecryptLatency, and every frame
+// expected before it must be dropped under the slots of some cycle between
+// the first beats of the packets around it. Packets whose frame is not yet
+// expected wait in the checker.
 class XgemStreamChecker {
  public:
   XgemStreamChecker(int width, bool zero_pli_beat) : width_(width), zero_pli_beat_(zero_pli_beat) {}
   void expect(const FramePrediction& frame);
   void beat(uint64_t data, uint32_t keep, bool last, const XgemUser& user);
+  // the same with the port cycle of the beat, which the stage needs
+  void beat(uint64_t data, uint32_t keep, bool last, const XgemUser& user, uint64_t cycle);
   // call when the stimulus has ended and the stream is idle
   void finish();
   const std::vector<std::string>& errors() const { return errors_; }
   uint64_t frames_checked() const { return checked_; }
   size_t pending() const { return expected_.size(); }
 
+  // the stage, with the slots the ONU holds; nullptr removes it
+  void set_decrypt(const KeySlotHistory* slots) { slots_ = slots; }
+  // a decrypt_dump_line for every delivered packet that was decrypted
+  void set_dump(const std::string& path);
+  // Stage only: every frame expected so far has left the stage input by
+  // port cycle `cycle` minus kDecryptLatency, and those not delivered are
+  // decided as drops.
+  void settle(uint64_t cycle);
+  // port events of the decided frames (frame_delivered, frame_errored,
+  // frame_decrypted and the drops); a line reset clears them
+  const EventCounts& port_counts() const { return port_; }
+  void clear_counts() { port_ = EventCounts(); }
+  // frames decided, by outcome
+  const std::map<KeyOutcome, uint64_t>& outcomes() const { return outcomes_; }
+
  private:
   struct Beat {
     uint64_t data;
     uint32_t keep;
     XgemUser user;
+    uint64_t cycle = 0;
   };
   void fail(const std::string& what);
   void compare(const std::vector<Beat>& packet);
+  void compare(const std::vector<Beat>& packet, const XgemRx& want);
+  bool match(const std::vector<Beat>& packet);
+  void drop_until(size_t count, uint64_t last_stage_cycle);
 
   int width_;
   bool zero_pli_beat_;
@@ -509,6 +646,13 @@ class XgemStreamChecker {
   std::vector<Beat> packet_;
   std::vector<std::string> errors_;
   uint64_t checked_ = 0;
+  const KeySlotHistory* slots_ = nullptr;
+  std::deque<std::vector<Beat>> waiting_;
+  uint64_t last_stage_cycle_ = 0;  // first beat of the last packet decided
+  bool any_decided_ = false;
+  EventCounts port_;
+  std::map<KeyOutcome, uint64_t> outcomes_;
+  std::unique_ptr<std::ofstream> dump_;
 };
 
 // what the OLT meant: for a frame built from `frame` and delivered without
@@ -516,9 +660,14 @@ class XgemStreamChecker {
 // out from the flips it sent rather than by decoding
 struct Intended {
   std::vector<const PlacedXgem*> delivered;
+  std::vector<KeyDecision> decisions;  // behind the stage, one per delivered frame
   EventCounts events;
 };
 Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuConfig& config);
+// the same behind the stage with fixed slots: only the frames that leave the
+// port, whose payload is the plaintext sdu when the OLT and ONU keys agree,
+// and the port events
+Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuConfig& config, const KeySlots& slots);
 
 }  // namespace xgtc
 }  // namespace hbl_model
