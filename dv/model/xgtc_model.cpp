@@ -1,6 +1,7 @@
 #include "xgtc_model.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <sstream>
 #include <stdexcept>
 
@@ -115,6 +116,27 @@ PloamMessage random_ploam(std::mt19937_64& rng, uint32_t onu_id) {
 
 uint32_t ploam_onu_id(const uint8_t* message) { return ((uint32_t(message[0]) << 8) | message[1]) & 0x3FF; }
 
+// OLT keys
+
+void OltKeys::set(unsigned slot, const aes::Key& key) {
+  if (slot >= kKeySlots) throw std::invalid_argument("xgtc: key slot");
+  slots[slot].valid = true;
+  slots[slot].key = key;
+}
+
+unsigned OltKeys::key_type(uint32_t port_id) const {
+  const auto found = port_key_type.find(port_id);
+  return found == port_key_type.end() ? kKeyNone : found->second & 3;
+}
+
+const aes::Key* OltKeys::key_for(uint32_t port_id, unsigned key_index) const {
+  if (key_index != 1 && key_index != 2) return nullptr;
+  const unsigned type = key_type(port_id);
+  if (type != kKeyUnicast && type != kKeyBroadcast) return nullptr;
+  const KeySlot& slot = slots[key_slot(type, key_index)];
+  return slot.valid ? &slot.key : nullptr;
+}
+
 // frame builder
 
 uint32_t header_bytes(unsigned bwmap_len, unsigned ploam_count) {
@@ -191,7 +213,28 @@ XgtcFrame build_frame(const XgtcFrameSpec& spec) {
     }
   }
   if (spec.xgspon) store_be32(out + end, spec.trailer);
+  for (PlacedXgem& placed : frame.xgem) placed.sent = placed.sdu;
+  if (spec.keys) encrypt_frame(frame, *spec.keys, spec.sfc);
   return frame;
+}
+
+unsigned encrypt_frame(XgtcFrame& frame, const OltKeys& keys, uint64_t sfc) {
+  unsigned count = 0;
+  for (PlacedXgem& placed : frame.xgem) {
+    placed.sent = placed.sdu;
+    placed.encrypted = false;
+    if (placed.filler) continue;
+    const aes::Key* key = keys.key_for(placed.header.port_id, placed.header.key_index);
+    if (!key) continue;
+    const uint32_t hdr_word = placed.offset / 4;
+    placed.sent = aes::xgem_crypt(*key, sfc, hdr_word, placed.sdu);
+    placed.encrypted = true;
+    placed.slot = key_slot(keys.key_type(placed.header.port_id), placed.header.key_index);
+    placed.key = *key;
+    std::copy(placed.sent.begin(), placed.sent.end(), frame.bytes.begin() + placed.offset + kXgemHeaderBytes);
+    ++count;
+  }
+  return count;
 }
 
 // random content
@@ -400,6 +443,10 @@ EventCounts& EventCounts::operator+=(const EventCounts& o) {
   burst_dropped += o.burst_dropped;
   allocs_dropped += o.allocs_dropped;
   sn_pair_used += o.sn_pair_used;
+  for (unsigned slot = 0; slot < kKeySlots; ++slot) frame_decrypted[slot] += o.frame_decrypted[slot];
+  drop_key_reserved += o.drop_key_reserved;
+  drop_key_invalid += o.drop_key_invalid;
+  drop_key_type += o.drop_key_type;
   return *this;
 }
 
@@ -415,16 +462,32 @@ std::string EventCounts::describe() const {
       << " alloc_corrected " << alloc_corrected << " alloc_fail " << alloc_fail << " alloc_matched " << alloc_matched
       << " chain_orphan " << chain_orphan << " fwi " << fwi << " burst_dropped " << burst_dropped
       << " allocs_dropped " << allocs_dropped << " sn_pair_used " << sn_pair_used;
+  // the stage's counts only once there are any, so that logs without it read as before
+  uint64_t decrypted = 0;
+  for (uint64_t count : frame_decrypted) decrypted += count;
+  if (decrypted + key_drops() > 0) {
+    out << " frame_decrypted";
+    for (uint64_t count : frame_decrypted) out << " " << count;
+    out << " drop_key_reserved " << drop_key_reserved << " drop_key_invalid " << drop_key_invalid
+        << " drop_key_type " << drop_key_type;
+  }
   return out.str();
 }
 
 bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci) {
+  unsigned key_type = kKeyNone;
+  return port_lookup(config, port_id, omci, key_type);
+}
+
+bool port_lookup(const OnuConfig& config, uint32_t port_id, bool& omci, unsigned& key_type) {
   bool found = false;
   omci = false;
+  key_type = kKeyNone;
   if (port_id == kPortIdle) return false;
   for (const PortEntry& entry : config.ports) {
     if (!entry.valid || entry.port_id != port_id) continue;
     if (!found || config.omci_any_match) omci = omci || entry.omci;
+    key_type |= entry.key_type & 3;
     found = true;
   }
   return found;
@@ -777,7 +840,8 @@ void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out
     }
 
     bool omci = false;
-    const bool enabled = port_lookup(config_, header.port_id, omci);
+    unsigned key_type = kKeyNone;
+    const bool enabled = port_lookup(config_, header.port_id, omci, key_type);
     if (header.port_id == kPortIdle) {
       ++out.events.frame_idle;
     } else if (!enabled) {
@@ -786,6 +850,7 @@ void OnuPredictor::payload(const DeliveredFrame& delivered, FramePrediction& out
       XgemRx xgem;
       xgem.header = header;
       xgem.omci = omci;
+      xgem.key_type = key_type;
       xgem.sfc = delivered.sfc;
       xgem.hdr_word = position / 4;
       const uint32_t first = position + kXgemHeaderBytes;
@@ -823,7 +888,134 @@ uint32_t irq_bits(const EventCounts& c) {
          uint32_t(c.ploam_dropped_full > 0) << 3 | uint32_t(c.alloc_fail > 0) << 4 | uint32_t(c.chain_orphan > 0) << 5 |
          uint32_t(c.fwi > 0) << 6 | uint32_t(c.burst_dropped > 0) << 7 | uint32_t(c.allocs_dropped > 0) << 8 |
          uint32_t(c.loss_hec + c.loss_errored + c.loss_pli > 0) << 9 |
-         uint32_t(c.frame_errored > 0) << 10 | uint32_t(c.sn_pair_used > 0) << 17;
+         uint32_t(c.frame_errored > 0) << 10 | uint32_t(c.sn_pair_used > 0) << 17 | uint32_t(c.key_drops() > 0) << 18;
+}
+
+std::array<uint64_t, 7> decrypt_registers(const EventCounts& c) {
+  return {c.frame_decrypted[0], c.frame_decrypted[1], c.frame_decrypted[2], c.frame_decrypted[3],
+          c.drop_key_reserved,  c.drop_key_invalid,   c.drop_key_type};
+}
+
+EventCounts port_totals(const EventCounts& receiver, const EventCounts& port) {
+  EventCounts totals = receiver;
+  totals.frame_delivered = port.frame_delivered;
+  totals.frame_errored = port.frame_errored;
+  totals.frame_decrypted = port.frame_decrypted;
+  totals.drop_key_reserved = port.drop_key_reserved;
+  totals.drop_key_invalid = port.drop_key_invalid;
+  totals.drop_key_type = port.drop_key_type;
+  return totals;
+}
+
+// decryption stage
+
+const char* outcome_name(KeyOutcome outcome) {
+  switch (outcome) {
+    case KeyOutcome::kClear:
+      return "clear";
+    case KeyOutcome::kDecrypted:
+      return "decrypted";
+    case KeyOutcome::kDropReserved:
+      return "drop_key_reserved";
+    case KeyOutcome::kDropType:
+      return "drop_key_type";
+    case KeyOutcome::kDropInvalid:
+      return "drop_key_invalid";
+  }
+  return "?";
+}
+
+KeyDecision key_decision(unsigned key_index, unsigned key_type, const KeySlots& slots) {
+  KeyDecision decision;
+  key_type &= 3;
+  if (key_index == 0) return decision;
+  if (key_index == kKeyIndexReserved) {
+    decision.outcome = KeyOutcome::kDropReserved;
+    return decision;
+  }
+  if (key_type == kKeyNone || key_type == kKeyReserved) {
+    decision.outcome = KeyOutcome::kDropType;
+    return decision;
+  }
+  decision.slot = key_slot(key_type, key_index);
+  if (!slots[decision.slot].valid) {
+    decision.outcome = KeyOutcome::kDropInvalid;
+    return decision;
+  }
+  decision.outcome = KeyOutcome::kDecrypted;
+  decision.key = slots[decision.slot].key;
+  return decision;
+}
+
+XgemRx decrypt_frame(const XgemRx& frame, const KeyDecision& decision) {
+  XgemRx out = frame;
+  if (decision.outcome == KeyOutcome::kDecrypted) {
+    out.payload = aes::xgem_crypt(decision.key, frame.sfc, frame.hdr_word, frame.payload);
+  }
+  return out;
+}
+
+void count_outcome(const XgemRx& frame, const KeyDecision& decision, EventCounts& counts) {
+  switch (decision.outcome) {
+    case KeyOutcome::kDropReserved:
+      ++counts.drop_key_reserved;
+      return;
+    case KeyOutcome::kDropType:
+      ++counts.drop_key_type;
+      return;
+    case KeyOutcome::kDropInvalid:
+      ++counts.drop_key_invalid;
+      return;
+    case KeyOutcome::kDecrypted:
+      ++counts.frame_decrypted[decision.slot];
+      break;
+    case KeyOutcome::kClear:
+      break;
+  }
+  ++counts.frame_delivered;
+  if (frame.errored) ++counts.frame_errored;
+}
+
+void KeySlotHistory::commit(uint64_t cycle, unsigned slot, bool valid, const aes::Key& key) {
+  if (slot >= kKeySlots) throw std::invalid_argument("xgtc: key slot");
+  if (cycle + 1 < versions_.back().first) throw std::invalid_argument("xgtc: key commits out of cycle order");
+  KeySlots slots = versions_.back().second;
+  slots[slot].valid = valid;
+  slots[slot].key = valid ? key : aes::Key{};
+  if (versions_.back().first == cycle + 1) {
+    versions_.back().second = slots;
+  } else {
+    versions_.emplace_back(cycle + 1, slots);
+  }
+}
+
+void KeySlotHistory::line_reset(uint64_t cycle) {
+  for (unsigned slot = 0; slot < kKeySlots; ++slot) clear(cycle, slot);
+}
+
+const KeySlots& KeySlotHistory::at(uint64_t stage_cycle) const {
+  size_t i = versions_.size() - 1;
+  while (i > 0 && versions_[i].first > stage_cycle) --i;
+  return versions_[i].second;
+}
+
+std::vector<const KeySlots*> KeySlotHistory::during(uint64_t first, uint64_t last) const {
+  std::vector<const KeySlots*> out;
+  if (first > last) return out;
+  for (size_t i = 0; i < versions_.size(); ++i) {
+    const uint64_t start = versions_[i].first;
+    const uint64_t end = i + 1 < versions_.size() ? versions_[i + 1].first - 1 : UINT64_MAX;
+    if (start <= last && end >= first) out.push_back(&versions_[i].second);
+  }
+  return out;
+}
+
+std::string decrypt_dump_line(uint64_t sfc, uint32_t hdr_word, const aes::Key& key,
+                              const std::vector<uint8_t>& ciphertext, const std::vector<uint8_t>& delivered) {
+  char head[48];
+  std::snprintf(head, sizeof head, "%013llx %u ", static_cast<unsigned long long>(sfc & kFieldMask), hdr_word);
+  return std::string(head) + aes::to_hex(key) + " " + aes::to_hex(ciphertext.data(), ciphertext.size()) + " " +
+         aes::to_hex(delivered.data(), delivered.size());
 }
 
 // XGEM stream scoreboard
@@ -858,6 +1050,12 @@ void XgemStreamChecker::expect(const FramePrediction& frame) {
     if (xgem.payload.empty() && !xgem.truncated && !zero_pli_beat_) continue;
     expected_.push_back(xgem);
   }
+  while (slots_ && !waiting_.empty() && match(waiting_.front())) waiting_.pop_front();
+}
+
+void XgemStreamChecker::set_dump(const std::string& path) {
+  dump_.reset(new std::ofstream(path));
+  if (!*dump_) throw std::runtime_error("xgem stream: cannot write " + path);
 }
 
 void XgemStreamChecker::fail(const std::string& what) {
@@ -865,23 +1063,138 @@ void XgemStreamChecker::fail(const std::string& what) {
 }
 
 void XgemStreamChecker::beat(uint64_t data, uint32_t keep, bool last, const XgemUser& user) {
-  packet_.push_back({data, keep, user});
+  beat(data, keep, last, user, UINT64_MAX);
+}
+
+// without a cycle the stage takes the slots as they stand last
+void XgemStreamChecker::beat(uint64_t data, uint32_t keep, bool last, const XgemUser& user, uint64_t cycle) {
+  packet_.push_back({data, keep, user, cycle});
   if (!last) return;
-  compare(packet_);
+  if (slots_) {
+    waiting_.push_back(std::move(packet_));
+    while (!waiting_.empty() && match(waiting_.front())) waiting_.pop_front();
+  } else {
+    compare(packet_);
+  }
   packet_.clear();
 }
 
 void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
-  const unsigned lanes = unsigned(width_ / 8);
-  const uint32_t full = (1u << lanes) - 1;
-  const std::string at = "frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(packet[0].user.hdr_word) + "): ";
-  ++checked_;
   if (expected_.empty()) {
-    fail(at + "no frame expected, got " + packet[0].user.describe());
+    fail("frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(packet[0].user.hdr_word) +
+         "): no frame expected, got " + packet[0].user.describe());
+    ++checked_;
     return;
   }
   const XgemRx want = expected_.front();
   expected_.pop_front();
+  compare(packet, want);
+}
+
+namespace {
+
+uint64_t stage_cycle_of(uint64_t port_cycle) {
+  if (port_cycle == UINT64_MAX) return UINT64_MAX;
+  return port_cycle >= kDecryptLatency ? port_cycle - kDecryptLatency : 0;
+}
+
+}  // namespace
+
+// Decides the packet when its frame is expected, and returns false to keep
+// it waiting when it is not yet.
+bool XgemStreamChecker::match(const std::vector<Beat>& packet) {
+  const XgemUser& user = packet[0].user;
+  size_t index = 0;
+  while (index < expected_.size() && !(expected_[index].sfc == user.sfc && expected_[index].hdr_word == user.hdr_word)) {
+    ++index;
+  }
+  if (index == expected_.size()) {
+    // a later header of the same XGTC frame is expected, so this one never will be
+    bool later = false;
+    for (const XgemRx& frame : expected_) later = later || (frame.sfc == user.sfc && frame.hdr_word > user.hdr_word);
+    if (!later && waiting_.size() <= 4096) return false;
+    fail("frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(user.hdr_word) +
+         "): no frame expected, got " + user.describe());
+    ++checked_;
+    return true;
+  }
+
+  const uint64_t stage = stage_cycle_of(packet[0].cycle);
+  drop_until(index, stage == 0 ? 0 : stage - 1);
+  const XgemRx want = expected_.front();
+  expected_.pop_front();
+  last_stage_cycle_ = stage;
+  any_decided_ = true;
+  const KeyDecision decision = key_decision(want.header.key_index, want.key_type, slots_->at(stage));
+  if (decision.dropped()) {
+    fail("frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(user.hdr_word) + ") delivered, but " +
+         outcome_name(decision.outcome) + " with the slots of stage cycle " + std::to_string(stage) + ": " +
+         user.describe());
+    ++checked_;
+    return true;
+  }
+  const XgemRx out = decrypt_frame(want, decision);
+  compare(packet, out);
+  count_outcome(want, decision, port_);
+  ++outcomes_[decision.outcome];
+  if (dump_ && decision.outcome == KeyOutcome::kDecrypted) {
+    const unsigned lanes = unsigned(width_ / 8);
+    std::vector<uint8_t> delivered;
+    for (const Beat& beat : packet) {
+      for (unsigned lane = 0; lane < lanes; ++lane) {
+        if (beat.keep >> (lanes - 1 - lane) & 1) delivered.push_back(uint8_t(beat.data >> (width_ - 8 - 8 * int(lane))));
+      }
+    }
+    *dump_ << decrypt_dump_line(want.sfc, want.hdr_word, decision.key, want.payload, delivered) << "\n";
+  }
+  return true;
+}
+
+// The first `count` expected frames left no packet, so each must be dropped
+// under the slots of some cycle after the last packet's first beat and up to
+// `last_stage_cycle`.
+void XgemStreamChecker::drop_until(size_t count, uint64_t last_stage_cycle) {
+  const uint64_t first = any_decided_ ? last_stage_cycle_ + 1 : 0;
+  std::vector<const KeySlots*> candidates = slots_->during(first, std::max(first, last_stage_cycle));
+  for (size_t i = 0; i < count; ++i) {
+    const XgemRx want = expected_.front();
+    expected_.pop_front();
+    KeyDecision dropped;
+    bool droppable = false;
+    for (const KeySlots* slots : candidates) {
+      const KeyDecision decision = key_decision(want.header.key_index, want.key_type, *slots);
+      if (decision.dropped()) {
+        dropped = decision;
+        droppable = true;
+        break;
+      }
+    }
+    if (!droppable) {
+      fail("frame of " + user_of(want).describe() + " not delivered, and the stage does not drop it");
+      continue;
+    }
+    count_outcome(want, dropped, port_);
+    ++outcomes_[dropped.outcome];
+  }
+}
+
+void XgemStreamChecker::settle(uint64_t cycle) {
+  if (!slots_) return;
+  while (!waiting_.empty() && match(waiting_.front())) waiting_.pop_front();
+  if (!waiting_.empty()) return;
+  const uint64_t stage = stage_cycle_of(cycle);
+  drop_until(expected_.size(), stage);
+  if (any_decided_ || stage != 0) {
+    last_stage_cycle_ = std::max(last_stage_cycle_, stage);
+    any_decided_ = true;
+  }
+}
+
+void XgemStreamChecker::compare(const std::vector<Beat>& packet, const XgemRx& want) {
+  const unsigned lanes = unsigned(width_ / 8);
+  const uint32_t full = (1u << lanes) - 1;
+  const std::string at = "frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(packet[0].user.hdr_word) + "): ";
+  ++checked_;
 
   // kept bytes in order: each beat keeps a leading run, and after a beat
   // that is not full only empty ones follow
@@ -933,6 +1246,17 @@ void XgemStreamChecker::compare(const std::vector<Beat>& packet) {
 
 void XgemStreamChecker::finish() {
   if (!packet_.empty()) fail("stream ended inside a frame");
+  if (slots_) {
+    while (!waiting_.empty() && match(waiting_.front())) waiting_.pop_front();
+    for (const std::vector<Beat>& packet : waiting_) {
+      fail("frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(packet[0].user.hdr_word) +
+           "): no frame expected, got " + packet[0].user.describe());
+      ++checked_;
+    }
+    waiting_.clear();
+    settle(UINT64_MAX);
+    if (dump_) dump_->flush();
+  }
   if (!expected_.empty()) {
     fail(std::to_string(expected_.size()) + " expected frames not delivered, first " + user_of(expected_.front()).describe());
   }
@@ -1065,6 +1389,25 @@ Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuCo
     }
     ++result.events.frame_delivered;
     result.delivered.push_back(&xgem);
+  }
+  return result;
+}
+
+Intended intended(const XgtcFrame& frame, const XgtcFrameSpec& spec, const OnuConfig& config, const KeySlots& slots) {
+  const Intended receiver = intended(frame, spec, config);
+  Intended result;
+  result.events = receiver.events;
+  result.events.frame_delivered = 0;
+  for (const PlacedXgem* xgem : receiver.delivered) {
+    bool omci = false;
+    unsigned key_type = kKeyNone;
+    port_lookup(config, xgem->header.port_id, omci, key_type);
+    const KeyDecision decision = key_decision(xgem->header.key_index, key_type, slots);
+    XgemRx rx;
+    count_outcome(rx, decision, result.events);
+    if (decision.dropped()) continue;
+    result.delivered.push_back(xgem);
+    result.decisions.push_back(decision);
   }
   return result;
 }

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Builds the model self-tests into BUILD_DIR, runs their own checks, then
 # checks their RS, HEC, keystream, framing sublayer field and DBRu CRC outputs
-# against reedsolo, galois and NumPy.
+# against reedsolo, galois and NumPy, and their AES counter mode against
+# cryptography.
 set -euo pipefail
 
 build_dir=${1:?usage: run_model_checks.sh BUILD_DIR}
@@ -13,6 +14,7 @@ mkdir -p "$build_dir"
 mapfile -t library < <(grep -L 'int main' "$model"/*.cpp)
 g++ -O1 -std=c++17 -Wall -Wextra -I"$model" "${library[@]}" "$model/model_selftest.cpp" -o "$build_dir/model_selftest"
 g++ -O1 -std=c++17 -Wall -Wextra -I"$model" "${library[@]}" "$model/xgtc_selftest.cpp" -o "$build_dir/xgtc_selftest"
+g++ -O1 -std=c++17 -Wall -Wextra -I"$model" "${library[@]}" "$model/aes_selftest.cpp" -o "$build_dir/aes_selftest"
 
 status=0
 "$build_dir/model_selftest" check 1 || status=1
@@ -24,6 +26,9 @@ python3 "$here/check_keystream.py" "$build_dir/keystream_vectors.txt" || status=
 "$build_dir/xgtc_selftest" dump 7 "$build_dir" || status=1
 python3 "$here/check_xgtc_hec.py" "$build_dir/xgtc_hec_vectors.txt" || status=1
 python3 "$here/check_xgtc_crc.py" "$build_dir/xgtc_crc_vectors.txt" || status=1
+(cd "$build_dir" && ./aes_selftest check 1) || status=1
+"$build_dir/aes_selftest" dump 7 "$build_dir" || status=1
+python3 "$here/check_aes.py" "$build_dir/aes_vectors.txt" || status=1
 if [ $status -eq 0 ]; then
   echo "PASS model_selftest"
 else
