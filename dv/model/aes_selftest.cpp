@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -75,7 +76,8 @@ void check_counter(std::mt19937_64& rng) {
   const uint64_t sfc = (uint64_t(1) << 51) - 1;
   const aes::Block initial = aes::initial_counter(sfc, 0x1237);
   const uint64_t half = ((uint64_t(1) << 50) - 1) << 14 | 0x48D;
-  check(aes::high_of(initial) == half && aes::low_of(initial) == half, "counter: initial block " + aes::to_hex(initial));
+  check(aes::high_of(initial) == half && aes::low_of(initial) == half,
+        "counter: initial block " + aes::to_hex(initial));
   check(aes::initial_counter(0x4A5A5A5A5A5A5ull, 8464 * 4) == aes::initial_counter(0x0A5A5A5A5A5A5ull, 8464 * 4 + 3),
         "counter: bit 50 or the low hdr_word bits used");
   check(aes::low_of(aes::initial_counter(0, 33856)) == 8464, "counter: IFC of the last header word");
@@ -104,7 +106,8 @@ void check_counter(std::mt19937_64& rng) {
     const size_t from = rng() % plain.size();
     std::vector<uint8_t> tail(plain.begin() + long(from), plain.end());
     aes::ctr_apply(key, first, tail.data(), tail.size(), from);
-    check(std::equal(tail.begin(), tail.end(), sent.begin() + long(from)), "ctr: tail from byte " + std::to_string(from));
+    check(std::equal(tail.begin(), tail.end(), sent.begin() + long(from)),
+          "ctr: tail from byte " + std::to_string(from));
   }
 }
 
@@ -256,10 +259,13 @@ void check_history() {
   history.commit(100, 1, true, two);
   history.commit(200, 0, true, two);
   history.clear(300, 1);
-  check(!history.at(100)[0].valid && history.at(101)[0].valid && history.at(101)[1].key == two, "history: commit at 100");
+  check(!history.at(100)[0].valid && history.at(101)[0].valid && history.at(101)[1].key == two,
+        "history: commit at 100");
   check(history.at(200)[0].key == one && history.at(201)[0].key == two, "history: commit at 200");
-  check(history.at(300)[1].valid && !history.at(301)[1].valid && history.at(301)[1].key == aes::Key{}, "history: clear");
-  check(history.during(150, 250).size() == 2 && history.during(0, 100).size() == 1 && history.during(0, UINT64_MAX).size() == 4,
+  check(history.at(300)[1].valid && !history.at(301)[1].valid && history.at(301)[1].key == aes::Key{},
+        "history: clear");
+  check(history.during(150, 250).size() == 2 && history.during(0, 100).size() == 1 &&
+            history.during(0, UINT64_MAX).size() == 4,
         "history: versions in a window");
   history.line_reset(400);
   check(!history.at(401)[0].valid && history.at(400)[0].valid && history.commits() == 4, "history: line reset");
@@ -377,6 +383,35 @@ void check_checker(std::mt19937_64& rng, int width) {
         tag + "settle: " + checker.port_counts().describe());
   checker.finish();
   check(checker.errors().empty(), tag + "finish after the settle");
+
+  // beats without a cycle take the slots as they stand last
+  KeySlotHistory loaded;
+  loaded.commit(0, 0, true, keys.slots[0].key);
+  XgemStreamChecker timeless(width, true);
+  timeless.set_decrypt(&loaded);
+  timeless.expect(got);
+  for (unsigned i : {0u, 1u, 2u}) {
+    const XgemRx out = port_frame(i, loaded.latest());
+    XgemUser user = user_of(out);
+    for (const XgemBeat& beat : out.beats(width, true)) {
+      user.errored = beat.errored;
+      timeless.beat(beat.data, beat.keep, beat.last, user);
+    }
+  }
+  timeless.finish();
+  check(timeless.errors().empty() && timeless.port_counts().frame_decrypted[0] == 2 &&
+            timeless.port_counts().drop_key_invalid == 1,
+        tag + "beats without a cycle: " + timeless.port_counts().describe() +
+            (timeless.errors().empty() ? "" : " " + timeless.errors().front()));
+
+  // a line reset loses the frames in flight without events
+  XgemStreamChecker reset(width, true);
+  reset.set_decrypt(&history);
+  reset.expect(got);
+  send(reset, {port_frame(2, history.latest()), 5000}, width);
+  check(reset.line_reset() == 3 && reset.port_counts().frame_delivered == 0, tag + "line reset");
+  reset.finish();
+  check(reset.errors().empty(), tag + "errors after the line reset");
 
   // no stage: key indices pass as before
   XgemStreamChecker plain(width, true);

@@ -1105,8 +1105,8 @@ uint64_t stage_cycle_of(uint64_t port_cycle) {
 bool XgemStreamChecker::match(const std::vector<Beat>& packet) {
   const XgemUser& user = packet[0].user;
   size_t index = 0;
-  while (index < expected_.size() && !(expected_[index].sfc == user.sfc && expected_[index].hdr_word == user.hdr_word)) {
-    ++index;
+  for (; index < expected_.size(); ++index) {
+    if (expected_[index].sfc == user.sfc && expected_[index].hdr_word == user.hdr_word) break;
   }
   if (index == expected_.size()) {
     // a later header of the same XGTC frame is expected, so this one never will be
@@ -1123,7 +1123,8 @@ bool XgemStreamChecker::match(const std::vector<Beat>& packet) {
   drop_until(index, stage == 0 ? 0 : stage - 1);
   const XgemRx want = expected_.front();
   expected_.pop_front();
-  last_stage_cycle_ = stage;
+  // the next frame starts at the stage after this one's last beat
+  last_stage_cycle_ = std::max(stage, stage_cycle_of(packet.back().cycle));
   any_decided_ = true;
   const KeyDecision decision = key_decision(want.header.key_index, want.key_type, slots_->at(stage));
   if (decision.dropped()) {
@@ -1142,7 +1143,8 @@ bool XgemStreamChecker::match(const std::vector<Beat>& packet) {
     std::vector<uint8_t> delivered;
     for (const Beat& beat : packet) {
       for (unsigned lane = 0; lane < lanes; ++lane) {
-        if (beat.keep >> (lanes - 1 - lane) & 1) delivered.push_back(uint8_t(beat.data >> (width_ - 8 - 8 * int(lane))));
+        if (!(beat.keep >> (lanes - 1 - lane) & 1)) continue;
+        delivered.push_back(uint8_t(beat.data >> (width_ - 8 - 8 * int(lane))));
       }
     }
     *dump_ << decrypt_dump_line(want.sfc, want.hdr_word, decision.key, want.payload, delivered) << "\n";
@@ -1151,10 +1153,10 @@ bool XgemStreamChecker::match(const std::vector<Beat>& packet) {
 }
 
 // The first `count` expected frames left no packet, so each must be dropped
-// under the slots of some cycle after the last packet's first beat and up to
+// under the slots of some cycle after the last packet and up to
 // `last_stage_cycle`.
 void XgemStreamChecker::drop_until(size_t count, uint64_t last_stage_cycle) {
-  const uint64_t first = any_decided_ ? last_stage_cycle_ + 1 : 0;
+  const uint64_t first = !any_decided_ ? 0 : last_stage_cycle_ == UINT64_MAX ? UINT64_MAX : last_stage_cycle_ + 1;
   std::vector<const KeySlots*> candidates = slots_->during(first, std::max(first, last_stage_cycle));
   for (size_t i = 0; i < count; ++i) {
     const XgemRx want = expected_.front();
@@ -1184,10 +1186,25 @@ void XgemStreamChecker::settle(uint64_t cycle) {
   if (!waiting_.empty()) return;
   const uint64_t stage = stage_cycle_of(cycle);
   drop_until(expected_.size(), stage);
-  if (any_decided_ || stage != 0) {
-    last_stage_cycle_ = std::max(last_stage_cycle_, stage);
-    any_decided_ = true;
+  last_stage_cycle_ = any_decided_ ? std::max(last_stage_cycle_, stage) : stage;
+  any_decided_ = true;
+}
+
+size_t XgemStreamChecker::line_reset() {
+  while (slots_ && !waiting_.empty() && match(waiting_.front())) waiting_.pop_front();
+  for (const std::vector<Beat>& packet : waiting_) {
+    fail("frame " + std::to_string(checked_) + " (hdr_word " + std::to_string(packet[0].user.hdr_word) +
+         "): no frame expected before the line reset, got " + packet[0].user.describe());
+    ++checked_;
   }
+  const size_t lost = expected_.size();
+  expected_.clear();
+  waiting_.clear();
+  packet_.clear();
+  any_decided_ = false;
+  last_stage_cycle_ = 0;
+  port_ = EventCounts();
+  return lost;
 }
 
 void XgemStreamChecker::compare(const std::vector<Beat>& packet, const XgemRx& want) {

@@ -549,7 +549,9 @@ void count_outcome(const XgemRx& frame, const KeyDecision& decision, EventCounts
 
 // The ONU's key slots over line cycles. A commit in cycle c (the register
 // changes at the edge ending c) serves first beats from cycle c + 1, and a
-// first beat in cycle c itself sees the previous contents.
+// first beat in cycle c itself sees the previous contents. With values
+// sampled after each edge, as the harness gives beats, c is the last cycle
+// whose sample still shows the old slot.
 class KeySlotHistory {
  public:
   KeySlotHistory() : versions_{{0, KeySlots{}}} {}
@@ -597,8 +599,8 @@ XgemUser user_of(const XgemRx& frame);
 // to its frame by SFC and hdr_word, it must be delivered under the slots in
 // force at its first beat's cycle minus kDecryptLatency, and every frame
 // expected before it must be dropped under the slots of some cycle between
-// the first beats of the packets around it. Packets whose frame is not yet
-// expected wait in the checker.
+// the packets around it. Packets whose frame is not yet expected wait in the
+// checker.
 class XgemStreamChecker {
  public:
   XgemStreamChecker(int width, bool zero_pli_beat) : width_(width), zero_pli_beat_(zero_pli_beat) {}
@@ -618,12 +620,17 @@ class XgemStreamChecker {
   void set_dump(const std::string& path);
   // Stage only: every frame expected so far has left the stage input by
   // port cycle `cycle` minus kDecryptLatency, and those not delivered are
-  // decided as drops.
+  // decided as drops. Nothing is decided while a packet waits for its frame.
   void settle(uint64_t cycle);
   // port events of the decided frames (frame_delivered, frame_errored,
   // frame_decrypted and the drops); a line reset clears them
   const EventCounts& port_counts() const { return port_; }
   void clear_counts() { port_ = EventCounts(); }
+  // A line reset: the frames still expected are lost without events, as
+  // are the port counts and a packet cut by the reset. Returns how many
+  // frames were lost. The frames finished before the reset must have been
+  // expected first, as a packet left waiting is an error.
+  size_t line_reset();
   // frames decided, by outcome
   const std::map<KeyOutcome, uint64_t>& outcomes() const { return outcomes_; }
 
@@ -648,7 +655,7 @@ class XgemStreamChecker {
   uint64_t checked_ = 0;
   const KeySlotHistory* slots_ = nullptr;
   std::deque<std::vector<Beat>> waiting_;
-  uint64_t last_stage_cycle_ = 0;  // first beat of the last packet decided
+  uint64_t last_stage_cycle_ = 0;  // stage cycle of the last beat of the last packet decided
   bool any_decided_ = false;
   EventCounts port_;
   std::map<KeyOutcome, uint64_t> outcomes_;
