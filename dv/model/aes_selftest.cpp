@@ -422,6 +422,83 @@ void check_checker(std::mt19937_64& rng, int width) {
         tag + "without the stage");
 }
 
+// Random frames through the receiver, a stage run from key_decision with
+// commits landing on and next to first beats, and the scoreboard, which must
+// find the same outcomes from the packets alone.
+void check_random_stage(std::mt19937_64& rng, int width, bool xgspon) {
+  const std::string tag = std::string("random stage ") + (xgspon ? "XGS-PON" : "XG-PON") + " W = " +
+                          std::to_string(width) + ": ";
+  OnuConfig config = key_config(xgspon);
+  config.ports.clear();
+  const uint32_t port_ids[] = {0x1001, 0x1002, 0x1003, 0x2abc};
+  // second entries: the first two Port-IDs keep a usable key type, the
+  // others take any, which ORs
+  const unsigned types[] = {kKeyUnicast, kKeyBroadcast, unsigned(rng() % 4), kKeyNone};
+  for (unsigned p = 0; p < 8; ++p) {
+    unsigned type = types[p % 4];
+    if (p >= 4) type = p < 6 ? (rng() % 2 ? type : kKeyNone) : unsigned(rng() % 4);
+    config.ports.push_back({p != 7, port_ids[p % 4], p == 0, type});
+  }
+  OltKeys keys = olt_keys(rng);
+  keys.port_key_type = {{0x1001, kKeyUnicast}, {0x1002, kKeyBroadcast}, {0x1003, kKeyUnicast}};
+  RandomOptions options;
+  options.xgspon = xgspon;
+  options.onu_id = 0x123;
+  options.port_ids = {0x1001, 0x1002, 0x1003, 0x2abc};
+  options.max_frames = 60;
+  options.max_sdu = 300;
+  options.header_flip_rate = 0;
+
+  KeySlotHistory history;
+  XgemStreamChecker checker(width, true);
+  checker.set_decrypt(&history);
+  EventCounts want;
+  uint64_t cycle = 100;
+  unsigned on_first_beat = 0;
+  for (unsigned n = 0; n < 16; ++n) {
+    XgtcFrameSpec spec = random_frame(rng, options);
+    spec.keys = &keys;
+    spec.sfc = (rng() & kFieldMask) | (n % 2 ? uint64_t(1) << 50 : 0);
+    const XgtcFrame frame = build_frame(spec);
+    OnuPredictor predictor(config);
+    const FramePrediction got = predictor.frame(clean_delivery(frame.bytes, spec.sfc));
+    std::vector<std::pair<XgemRx, uint64_t>> packets;
+    for (const XgemRx& rx : got.xgem) {
+      const uint64_t first = cycle;
+      const size_t beats = rx.beats(width, true).size();
+      cycle += beats + rng() % 3;
+      // now and then a commit in the cycle of the first beat or the one before
+      if (rng() % 4 == 0) {
+        const uint64_t at = first - rng() % 2;
+        if (at == first) ++on_first_beat;
+        const unsigned slot = unsigned(rng() % kKeySlots);
+        const bool valid = rng() % 3 != 0;
+        history.commit(at, slot, valid, rng() % 2 ? keys.slots[slot].key : random_key(rng));
+      }
+      const KeyDecision decision = key_decision(rx.header.key_index, rx.key_type, history.at(first));
+      count_outcome(rx, decision, want);
+      if (!decision.dropped()) packets.emplace_back(decrypt_frame(rx, decision), first + kDecryptLatency);
+    }
+    // the packets of a frame can reach the scoreboard before its prediction
+    const size_t early = packets.empty() ? 0 : rng() % 3;
+    for (size_t i = 0; i < early && i < packets.size(); ++i) send(checker, {packets[i].first, packets[i].second}, width);
+    checker.expect(got);
+    for (size_t i = early; i < packets.size(); ++i) send(checker, {packets[i].first, packets[i].second}, width);
+  }
+  checker.finish();
+  const EventCounts& seen = checker.port_counts();
+  check(checker.errors().empty(), tag + (checker.errors().empty() ? "" : checker.errors().front()));
+  check(seen.frame_delivered == want.frame_delivered && seen.frame_errored == want.frame_errored &&
+            seen.frame_decrypted == want.frame_decrypted && seen.drop_key_reserved == want.drop_key_reserved &&
+            seen.drop_key_invalid == want.drop_key_invalid && seen.drop_key_type == want.drop_key_type,
+        tag + "counts " + seen.describe() + ", stage " + want.describe());
+  uint64_t decrypted = 0;
+  for (uint64_t count : want.frame_decrypted) decrypted += count;
+  check(decrypted > 10 && want.drop_key_invalid > 5 && want.drop_key_type > 5 && want.drop_key_reserved > 5 &&
+            on_first_beat > 5,
+        tag + "too few cases: " + std::to_string(on_first_beat) + " commits on a first beat, " + want.describe());
+}
+
 // vectors for the check against the cryptography package
 
 void dump_vectors(const std::string& path, std::mt19937_64& rng) {
@@ -468,6 +545,9 @@ int main(int argc, char** argv) {
   for (bool xgspon : {false, true}) check_frames(rng, xgspon);
   check_history();
   for (int width : {32, 64}) check_checker(rng, width);
+  for (int width : {32, 64}) {
+    for (bool xgspon : {false, true}) check_random_stage(rng, width, xgspon);
+  }
   std::printf("aes_selftest: %d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }
