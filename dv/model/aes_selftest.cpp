@@ -215,6 +215,17 @@ void check_frames(std::mt19937_64& rng, bool xgspon) {
               counts.frame_decrypted[3] == 0,
           mode + "decrypted per slot " + counts.describe());
 
+    const FramePrediction port = at_port(got, slots);
+    bool plain = port.xgem.size() == 14;
+    for (size_t i = 0; plain && i < port.xgem.size(); ++i) {
+      const PlacedXgem* placed = nullptr;
+      for (const PlacedXgem& p : frame.xgem) placed = p.offset == 4 * port.xgem[i].hdr_word ? &p : placed;
+      plain = placed && port.xgem[i].payload == placed->sdu;
+    }
+    check(plain && port.events.frame_delivered == 14 && port.events.key_drops() == 18 &&
+              port.events.frame_idle == got.events.frame_idle,
+          mode + "at the port: " + port.events.describe());
+
     const Intended meant = intended(frame, spec, config, slots);
     check(meant.events.frame_delivered == counts.frame_delivered && meant.events.key_drops() == counts.key_drops() &&
               meant.events.frame_decrypted == counts.frame_decrypted && meant.delivered.size() == 14,

@@ -976,6 +976,19 @@ void count_outcome(const XgemRx& frame, const KeyDecision& decision, EventCounts
   if (frame.errored) ++counts.frame_errored;
 }
 
+FramePrediction at_port(const FramePrediction& receiver, const KeySlots& slots) {
+  FramePrediction out = receiver;
+  out.xgem.clear();
+  out.events.frame_delivered = 0;
+  out.events.frame_errored = 0;
+  for (const XgemRx& frame : receiver.xgem) {
+    const KeyDecision decision = key_decision(frame.header.key_index, frame.key_type, slots);
+    count_outcome(frame, decision, out.events);
+    if (!decision.dropped()) out.xgem.push_back(decrypt_frame(frame, decision));
+  }
+  return out;
+}
+
 void KeySlotHistory::commit(uint64_t cycle, unsigned slot, bool valid, const aes::Key& key) {
   if (slot >= kKeySlots) throw std::invalid_argument("xgtc: key slot");
   if (cycle + 1 < versions_.back().first) throw std::invalid_argument("xgtc: key commits out of cycle order");
@@ -1054,7 +1067,7 @@ void XgemStreamChecker::expect(const FramePrediction& frame) {
 }
 
 void XgemStreamChecker::set_dump(const std::string& path) {
-  dump_.reset(new std::ofstream(path));
+  dump_ = std::make_shared<std::ofstream>(path);
   if (!*dump_) throw std::runtime_error("xgem stream: cannot write " + path);
 }
 

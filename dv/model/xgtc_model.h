@@ -546,6 +546,10 @@ KeyDecision key_decision(unsigned key_index, unsigned key_type, const KeySlots& 
 XgemRx decrypt_frame(const XgemRx& frame, const KeyDecision& decision);
 // the port events of one frame
 void count_outcome(const XgemRx& frame, const KeyDecision& decision, EventCounts& counts);
+// A receiver prediction as the port gives it when the slots do not change:
+// the frames the stage drops left out, the others decrypted, and the port's
+// events in place of the receiver's delivered and errored counts.
+FramePrediction at_port(const FramePrediction& receiver, const KeySlots& slots);
 
 // The ONU's key slots over line cycles. A commit in cycle c (the register
 // changes at the edge ending c) serves first beats from cycle c + 1, and a
@@ -593,7 +597,6 @@ struct XgemUser {
 
 XgemUser user_of(const XgemRx& frame);
 
-//
 // With the decryption stage (set_decrypt), frames are expected as the
 // receiver gives them and each is decided at the port: a packet is matched
 // to its frame by SFC and hdr_word, it must be delivered under the slots in
@@ -659,7 +662,7 @@ class XgemStreamChecker {
   bool any_decided_ = false;
   EventCounts port_;
   std::map<KeyOutcome, uint64_t> outcomes_;
-  std::unique_ptr<std::ofstream> dump_;
+  std::shared_ptr<std::ofstream> dump_;
 };
 
 // what the OLT meant: for a frame built from `frame` and delivered without
