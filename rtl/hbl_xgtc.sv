@@ -217,13 +217,6 @@ module hbl_xgtc #(
   logic [TCONT_BITS-1:0] lost_bytes_tcont;
   logic [BUDGET_BITS-1:0] lost_bytes;
   logic [hbl_xgtc_regs_pkg::TX_COUNT_BITS-1:0] ploam_tx_count;
-  // the key slots serve the decryption stage, which is not in place yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  hbl_key_slot_t [KEY_SLOTS-1:0] key_slots;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hbl_xgem_decrypt_event_t decrypt_events;
-
-  assign decrypt_events = '0;
 
   hbl_xgtc_regs #(
       .Cfg(Cfg)
