@@ -17,6 +17,12 @@ FORMAL_DELINEATE_SVA_RUNS := sva_w32:BUILD=4 sva_w64:BUILD=3
 FORMAL_DELINEATE_SVA_RESULTS := $(foreach run,$(FORMAL_DELINEATE_SVA_RUNS),\
   $(FORMAL_OUT)/delineate_$(word 1,$(subst :, ,$(run))).result)
 
+# the framing sublayer: XGEM decryption
+FORMAL_DECRYPT_TASKS := w32 w64
+FORMAL_DECRYPT_SVA_RUNS := sva_w32:BUILD=4 sva_w64:BUILD=3
+FORMAL_DECRYPT_SVA_RESULTS := $(foreach run,$(FORMAL_DECRYPT_SVA_RUNS),\
+  $(FORMAL_OUT)/decrypt_$(word 1,$(subst :, ,$(run))).result)
+
 # the allocation lists and packet lengths of the upstream framer
 FORMAL_PACKET_TASKS := bmc shape port packer build out produced
 FORMAL_UPSTREAM_PROOFS := lists $(addprefix packet_,$(FORMAL_PACKET_TASKS))
@@ -30,12 +36,15 @@ FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_S
 	$(FORMAL_GRANT_SVA_RESULTS) \
 	$(addprefix $(FORMAL_OUT)/delineate_,$(addsuffix .result,$(FORMAL_DELINEATE_TASKS))) \
 	$(FORMAL_DELINEATE_SVA_RESULTS) \
+	$(addprefix $(FORMAL_OUT)/decrypt_,$(addsuffix .result,$(FORMAL_DECRYPT_TASKS))) \
+	$(FORMAL_DECRYPT_SVA_RESULTS) \
 	$(addprefix $(FORMAL_OUT)/upstream_,$(addsuffix .result,$(FORMAL_UPSTREAM_PROOFS))) \
 	$(FORMAL_UPSTREAM_SVA_RESULTS)
 
 formal_comma := ,
 sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_SVA_RUNS)))))
 delineate_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_DELINEATE_SVA_RUNS)))))
+decrypt_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_DECRYPT_SVA_RUNS)))))
 upstream_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_UPSTREAM_SVA_RUNS)))))
 grant_sva_parameters = $(addprefix -G,$(subst $(formal_comma), ,$(patsubst $(1):%,%,$(filter $(1):%,$(FORMAL_GRANT_SVA_RUNS)))))
 
@@ -69,6 +78,14 @@ $(FORMAL_OUT)/delineate_%.result: FORCE
 $(FORMAL_DELINEATE_SVA_RESULTS): $(FORMAL_OUT)/delineate_%.result: FORCE
 	$(call record,formal delineate $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/delineate_$* 1 \
 	  tb_fv_xgtc_delineate -f dv/formal/files_xgtc_delineate.f $(call delineate_sva_parameters,$*))
+
+$(FORMAL_OUT)/decrypt_%.result: FORCE
+	$(call record,formal decrypt $*,$(SBY) -f -d $(FORMAL_OUT)/decrypt_$* dv/formal/xgem_decrypt.sby $* \
+	  && grep -q '^PASS' $(FORMAL_OUT)/decrypt_$*/status)
+
+$(FORMAL_DECRYPT_SVA_RESULTS): $(FORMAL_OUT)/decrypt_%.result: FORCE
+	$(call record,formal decrypt $(subst _, ,$*),$(SIM_RUN) $(FORMAL_OUT)/decrypt_$* 1 \
+	  tb_fv_xgem_decrypt -f dv/formal/files_xgem_decrypt.f $(call decrypt_sva_parameters,$*))
 
 # a packet task is named after the proof, lists has no tasks
 $(FORMAL_OUT)/upstream_%.result: FORCE
