@@ -16,9 +16,9 @@ programmed superframe.
 
 The subsystem top ``hbl_onu`` joins the PHY to the XGTC framing sublayer
 ``hbl_xgtc``, which parses the delivered XGTC frame, delivers the XGEM frames
-of enabled ports, turns the bandwidth map into the PHY's grants and builds
-the content of every issued burst from an SDU source. It is specified in
-the chapters from "Subsystem hbl_onu" on. The PHY can be used alone.
+of enabled ports in clear, turns the bandwidth map into the PHY's grants and
+builds the content of every issued burst from an SDU source. It is specified
+in the chapters from "Subsystem hbl_onu" on. The PHY can be used alone.
 
 Builds and parameters
 ---------------------
@@ -1787,12 +1787,12 @@ Subsystem hbl_onu
 ``hbl_onu`` joins ``hbl_onu_phy`` to the framing sublayer ``hbl_xgtc``. The
 PHY's delivered XGTC frame feeds the framing sublayer, which parses the
 header, keeps this ONU's PLOAM messages for software and delivers the XGEM
-frames of enabled ports on an AXI4-Stream master. Upstream, the framing
-sublayer turns this ONU's allocations into the PHY's grant descriptors,
-fetches the data of every issued grant from the SDU source and builds the
-grant's XGTC burst on the PHY's payload stream. The PHY's grant, response and
-payload ports stay inside ``hbl_onu``. ``hbl_onu_phy`` keeps its own ports
-and can still be used alone.
+frames of enabled ports on an AXI4-Stream master, with the payload of
+encrypted frames decrypted. Upstream, the framing sublayer turns this ONU's
+allocations into the PHY's grant descriptors, fetches the data of every issued
+grant from the SDU source and builds the grant's XGTC burst on the PHY's
+payload stream. The PHY's grant, response and payload ports stay inside
+``hbl_onu``. ``hbl_onu_phy`` keeps its own ports and can still be used alone.
 
 ``hbl_onu`` and ``hbl_xgtc`` take the PHY's ``Cfg`` parameter and three type
 parameters.
@@ -1899,7 +1899,7 @@ same name, except that ``paddr`` has 13 bits.
      - out
      - W
      - line
-     - XGEM frame payload, first byte in bits W-1 to W-8
+     - XGEM frame payload in clear, first byte in bits W-1 to W-8
    * - ``m_xgem_tkeep``
      - out
      - W/8
@@ -2034,14 +2034,14 @@ synchronizer of its own on ``clk_line``. ``presetn`` resets the APB domain of
 both blocks.
 
 A line reset restarts the line logic of both blocks. Every line-domain
-register of the framing sublayer returns to its reset value, so the ONU-ID
-is unassigned, the Alloc-ID and Port-ID tables are empty, the PLOAM receive
-FIFO is empty and the counters are 0. A frame in progress is abandoned. While
-the line domain is in reset ``m_xgem_tvalid``, ``sdu_req_valid`` and
-``s_sdu_tready`` are 0, and the PHY's outputs hold the values given for
-``hbl_onu_phy``. The PHY delivers no frame until it has found sync again,
-long after both blocks have left reset, so the framing sublayer never sees
-part of a frame that began before the reset.
+register of the framing sublayer returns to its reset value, so the ONU-ID is
+unassigned, the Alloc-ID and Port-ID tables are empty, the PLOAM receive FIFO
+is empty, the key slots are cleared and the counters are 0. A frame in
+progress is abandoned. While the line domain is in reset ``m_xgem_tvalid``,
+``sdu_req_valid`` and ``s_sdu_tready`` are 0, and the PHY's outputs hold the
+values given for ``hbl_onu_phy``. The PHY delivers no frame until it has found
+sync again, long after both blocks have left reset, so the framing sublayer
+never sees part of a frame that began before the reset.
 
 Upstream, a line reset empties the allocation queue, the descriptor FIFO,
 the verdicts and bursts that the framer holds and the PLOAM transmit FIFO,
@@ -2052,13 +2052,13 @@ burst is sent until software has written the tables again and a new
 bandwidth map has been received. What the SDU source must do is given under
 Line reset and flush in the upstream framer's section.
 
-An APB reset returns both APB slaves and their clock crossings to reset.
-The line domain of both blocks keeps running with its configuration, and the
-interrupt status of both is kept. ``irq`` is 0 while ``presetn`` is low.
-Upstream, grants, bursts and SDU requests go on unchanged through an APB
-reset, and the PLOAM transmit FIFO, the serial-number pairs and the counters
-are kept. A PLOAM send or any other write cut by the APB reset is applied at most
-once, by the rules of the APB access section.
+An APB reset returns both APB slaves and their clock crossings to reset. The
+line domain of both blocks keeps running with its configuration, the key slots
+included, and the interrupt status of both is kept. ``irq`` is 0 while
+``presetn`` is low. Upstream, grants, bursts and SDU requests go on unchanged
+through an APB reset, and the PLOAM transmit FIFO, the serial-number pairs and
+the counters are kept. A PLOAM send or any other write cut by the APB reset is
+applied at most once, by the rules of the APB access section.
 
 APB address map
 ~~~~~~~~~~~~~~~
@@ -2085,9 +2085,10 @@ ports enabled in the Port-ID table leave on the XGEM stream. Upstream, the
 bandwidth map's allocations for the Alloc-IDs in the Alloc-ID table are
 grouped into bursts, each burst becomes one grant descriptor for the PHY,
 and the upstream framer builds the packet of every grant that the PHY
-issues from the SDU source's data and the PLOAM transmit FIFO. Activation,
-ranging and the processing of PLOAM messages are left to software.
-Decryption is not done here, so the key index is passed on in TUSER.
+issues from the SDU source's data and the PLOAM transmit FIFO. The payload
+of encrypted XGEM frames is decrypted before it leaves, with keys that
+software loads. Activation, ranging, key exchange and the processing of
+PLOAM messages are left to software.
 
 The field layouts follow ITU-T G.987.3, 10-Gigabit-capable passive optical
 networks (XG-PON): Transmission convergence (TC) layer specification, clause
@@ -2411,9 +2412,10 @@ XGEM receive
 
 ``hbl_xgem_rx`` finds the XGEM frames in the payload of every XGTC frame that
 the frame parser passes on, keeps those whose XGEM Port-ID is enabled in the
-Port-ID table, and delivers their payload on the XGEM stream master. Frames
-of other ports and idle frames are counted and dropped. The block is on the
-line clock, takes a payload beat every cycle and has no backpressure.
+Port-ID table, and passes their payload to XGEM decryption, which delivers it
+on the XGEM stream master. Frames of other ports and idle frames are counted
+and dropped. The block is on the line clock, takes a payload beat every cycle
+and has no backpressure.
 
 The block takes the payload beats of the frame parser as described under
 Payload. A payload of the full frame ends on the beat holding XGTC word
@@ -2440,7 +2442,7 @@ whose fields are sent most significant first:
      - payload length in bytes, 0 to 16,383
    * - Key index
      - 2
-     - encryption key, passed on
+     - key of the payload's encryption (see XGEM decryption), passed on
    * - XGEM Port-ID
      - 16
      - port; 0xFFFF marks an idle XGEM frame
@@ -2487,8 +2489,9 @@ detects three. A header is judged by the first of these rules that applies:
      - idle XGEM frame, dropped
      - ``frame_idle``
    * - Port-ID equal to a valid table entry
-     - delivered
-     - ``frame_delivered`` on its last beat
+     - delivered through XGEM decryption
+     - ``frame_delivered`` on its last beat at the port, unless decryption
+       drops the frame
    * - any other Port-ID
      - dropped
      - ``frame_other_port``
@@ -2510,9 +2513,10 @@ Port-ID table
 
 A header matches when an entry with ``valid`` set holds its Port-ID. Several
 matching entries deliver the frame once, with OMCI set when any of them has
-it. The lookup uses the table as it stands 6 cycles after the beat holding
-the header's second word is presented, so a change made between XGTC frames
-applies to the whole of the next one.
+it and with the bitwise OR of their key types as its key type. The lookup
+uses the table as it stands 6 cycles after the beat holding the header's
+second word is presented, so a change made between XGTC frames applies to the
+whole of the next one.
 
 XGEM stream
 ^^^^^^^^^^^
@@ -2523,7 +2527,8 @@ W-8-8j with j = k mod (W/8), and its ``m_xgem_tkeep`` bit is W/8-1-j. Every beat
 but the last keeps all its bytes. The last beat keeps its first
 ((PLI - 1) mod (W/8)) + 1 bytes, and bytes not kept are zero. A delivered
 frame with PLI 0 is one beat with ``m_xgem_tkeep`` 0, ``m_xgem_tdata`` 0 and
-``m_xgem_tlast``, so its TUSER, LF included, reaches the sink.
+``m_xgem_tlast``, so its TUSER, LF included, reaches the sink. The payload of
+an encrypted frame is delivered in clear, as XGEM decryption describes.
 
 .. list-table::
    :header-rows: 1
@@ -2563,9 +2568,10 @@ uncorrectable codeword (``pay_errored``) to the end of the packet, so the last
 beat tells whether the frame is errored. The header does not
 set it. ``hdr_word`` increases from packet to packet within an XGTC frame.
 
-A payload word leaves 10 cycles after the beat that brought it in. At
-W = 64 a frame whose payload starts in the second lane is realigned, so a
-word can wait one beat for the word that completes its output beat. A frame
+A payload word leaves 22 cycles after the beat that brought it in, 12 of
+them in XGEM decryption. At W = 64 a frame whose payload starts in the second
+lane is realigned, so a word can wait one beat for the word that completes
+its output beat. A frame
 that ends then can give two beats at once, and the second waits in a 4-beat
 output queue, which the header of the next frame drains.
 
@@ -2590,9 +2596,10 @@ Events
    * - Event
      - Raised for
    * - ``frame_delivered``
-     - the last beat of every packet on the stream
+     - the last beat of every packet at the port, raised by XGEM decryption
    * - ``frame_errored``
-     - the last beat of a packet with ``errored``
+     - the last beat of a packet at the port with ``errored``, raised by
+       XGEM decryption
    * - ``frame_idle``
      - an idle XGEM frame
    * - ``frame_other_port``
@@ -2605,6 +2612,10 @@ Events
      - delineation lost on a header from an uncorrectable codeword
    * - ``loss_pli``
      - delineation lost on a PLI past the payload
+
+``frame_delivered`` and ``frame_errored`` are raised where a packet leaves
+the port, so a frame that decryption drops raises neither of them. The
+other events are raised by the receiver.
 
 Errors
 ^^^^^^
@@ -2630,6 +2641,185 @@ Errors
      - skipped, no event
    * - idle XGEM frame, or Port-ID not enabled
      - dropped, ``frame_idle`` or ``frame_other_port``
+
+XGEM decryption
+~~~~~~~~~~~~~~~
+
+``hbl_xgem_decrypt`` sits between XGEM receive and the XGEM stream port. It
+decrypts the payload of every XGEM frame sent with key index 1 or 2, passes
+frames with key index 0 unchanged and drops the frames it cannot decrypt.
+The packets keep the form given under XGEM stream, with the same TKEEP,
+TLAST and TUSER, the key index included, and the payload of an encrypted
+frame leaves in clear. The stage is on the line clock, takes a beat in every
+cycle and adds no backpressure, FIFO or gap.
+
+The cipher is AES-128 (FIPS PUB 197, Advanced Encryption Standard) in counter
+mode, as ITU-T G.987.3, 10-Gigabit-capable passive optical networks (XG-PON):
+Transmission convergence (TC) layer specification, clause 15, gives it, and
+for XGS-PON ITU-T G.9807.1, 10-Gigabit-capable symmetric passive optical
+network (XGS-PON), Annex C, clause C.15.4. The key selection, the counter
+blocks and the byte order below are this block's reading of those clauses,
+and the model, the RTL and the independent check all follow it.
+
+Keys
+^^^^
+
+Four key slots each hold a 128-bit key and a valid bit. Software loads them
+through ``KEY_DATA``\ k and ``KEY_COMMIT`` (see Framing sublayer registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Key
+   * - 0
+     - unicast key 1
+   * - 1
+     - unicast key 2
+   * - 2
+     - broadcast key 1
+   * - 3
+     - broadcast key 2
+
+The key index of the XGEM header selects the key. Key index 0 marks a frame
+sent in clear, 1 and 2 select the first and second key of the port's key type,
+and 3 is reserved. The key type is the ``key_type`` field of the port's
+Port-ID entry (bits 18:17), with 0 for none, 1 for unicast, 2 for broadcast
+and 3 reserved, which acts as none. When several valid entries hold the
+frame's Port-ID, its key type is the bitwise OR of their key types, as its
+OMCI flag is the OR of theirs. A unicast and a broadcast entry for one Port-ID
+therefore give 3, and the port's encrypted frames are dropped. The key type is
+read in the same lookup as the rest of the entry (see Port-ID table).
+
+Counter blocks
+^^^^^^^^^^^^^^
+
+Payload byte p of a frame, counted from 0 after the header and without the
+padding, is XORed with byte p mod 16 of keystream block p div 16. Keystream
+block j is the AES-128 encryption of counter block j under the frame's key.
+Byte 0 of a 128-bit key, counter block or keystream block is its most
+significant byte (bits 127:120), as FIPS PUB 197 orders them.
+
+Counter block 0 is a 64-bit string S followed by S again. S is bits 49 to 0
+of the frame's SFC (bit 50 is left out) followed by the 14-bit intra-frame
+counter IFC. IFC is the number of the 16-byte block of the XGTC frame that
+holds the XGEM header, which is ``hdr_word`` div 4 (bits 15:2 of
+``hdr_word``), 0 to 8,464.
+
+Counter block j is counter block 0 plus j modulo 2^128, the block taken as
+one 128-bit number. A frame never passes word ``payload_end_word``, so
+IFC + j stays below 2^14 and the addition changes only the IFC field of the
+second copy of S. This increment is the block's reading and was not
+confirmed from the recommendation's text. The other reading adds j to S
+before S is repeated, so that both copies change.
+
+Frame handling
+^^^^^^^^^^^^^^
+
+The stage judges a frame at its first beat, by the first of these rules that
+applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Frame
+     - Outcome
+     - Events
+   * - 1
+     - key index 0
+     - delivered unchanged, whatever the key type
+     - ``frame_delivered``, and ``frame_errored`` when errored
+   * - 2
+     - key index 3
+     - dropped
+     - ``drop_key_reserved``
+   * - 3
+     - key type none or reserved
+     - dropped
+     - ``drop_key_type``
+   * - 4
+     - the slot of its key type and key index not valid
+     - dropped
+     - ``drop_key_invalid``
+   * - 5
+     - any other
+     - decrypted with the key of that slot
+     - ``frame_decrypted``\ s for slot s, ``frame_delivered``, and
+       ``frame_errored`` when errored
+
+A dropped frame is dropped whole, and none of its beats leaves the port. A
+decrypted frame keeps the key it took at its first beat up to its last beat.
+
+One counter block is started at each beat of a decrypted frame that begins a
+16-byte block of the payload and keeps at least one byte. These are beats 0,
+4, 8 and so on at W = 32 and beats 0, 2, 4 and so on at W = 64. Only the bytes
+that TKEEP keeps are XORed, and bytes that it does not keep stay zero. A beat
+that keeps no byte, such as the one beat of a PLI-0 frame or the TKEEP-0
+last beat of a truncated frame, starts no block and leaves with data 0.
+
+Errored and truncated frames are decrypted like any other and keep their
+TLAST and ``errored``. A truncated frame delivers its payload bytes from the
+first on, as far as they arrived, and each is XORed with the keystream byte
+of its own position.
+
+Every beat that leaves, decrypted or passed in clear, takes exactly 12
+cycles (``XGEM_DECRYPT_LATENCY``) from the stage's input to the port. The
+latency given under XGEM stream includes them.
+
+Key changes
+^^^^^^^^^^^
+
+A frame reads the slots in the cycle in which its first beat enters the
+stage, 12 cycles before that beat leaves the port. A commit is applied in
+one line cycle c of its APB access, and the slot holds the new contents from
+the clock edge that ends cycle c. A frame whose first beat enters in cycle
+c + 1 or later takes the new contents. A frame whose first beat enters in
+cycle c itself takes the old contents, so a first beat and a commit in one
+cycle see the slot as it was before the commit. A frame that has started
+keeps its key when its slot is changed or cleared before its last beat.
+
+Events
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counter
+     - Raised for
+   * - ``frame_delivered``
+     - ``XGEM_DELIVERED``
+     - the last beat of every packet at the port
+   * - ``frame_errored``
+     - ``XGEM_ERRORED``
+     - the last beat of a packet at the port with ``errored``
+   * - ``frame_decrypted``\ s, s = 0 to 3
+     - ``XGEM_DECRYPTED``\ s
+     - the last beat of a packet at the port decrypted with slot s
+   * - ``drop_key_reserved``
+     - ``XGEM_DROP_KEY_RESERVED``
+     - a frame dropped for key index 3
+   * - ``drop_key_invalid``
+     - ``XGEM_DROP_KEY_INVALID``
+     - a frame dropped because its slot is not valid
+   * - ``drop_key_type``
+     - ``XGEM_DROP_KEY_TYPE``
+     - a frame dropped because its key type is none or reserved
+
+A drop event is raised in the cycle in which the frame's last beat would
+have left the port. A dropped frame raises no ``frame_delivered`` or
+``frame_errored``, so ``XGEM_DELIVERED`` and ``XGEM_ERRORED`` count the
+packets that the port carried. Each drop event also raises XGEM_KEY_DROP
+(interrupt bit 18).
+
+Resets
+^^^^^^
+
+A line reset empties the stage, and none of the beats in it leaves the port.
+It clears the four slots to key 0 and valid 0, and the staged key to 0. An
+APB reset alone leaves the stage, the slots and the staged key as they are,
+and the traffic goes on.
 
 Bandwidth map
 ~~~~~~~~~~~~~
@@ -3185,7 +3375,12 @@ Errors and mode changes
        uncorrectable header, even when the header's HEC decodes.
    * - other byte from an uncorrectable codeword
      - The XGEM frame or PLOAM message that holds it is delivered with
-       ``errored`` set.
+       ``errored`` set. An encrypted XGEM frame is decrypted all the same.
+   * - XGEM frame with key index 3, of a port with key type none or
+       reserved, or whose key slot is not valid
+     - The frame is dropped whole and counted in its decryption counter,
+       and XGEM_KEY_DROP is raised. It is not counted in XGEM_DELIVERED or
+       XGEM_ERRORED.
    * - frame truncated by loss of sync
      - The open XGEM frame ends with TLAST and ``errored``. The frame's
        bursts are flushed by the PHY.
@@ -3298,6 +3493,21 @@ framing sublayer, 1.1.0, the release of ``hbl_onu`` that first carries it.
      - RW
      - line
      - 0
+   * - 0x120 + 4k, k = 0 to 3
+     - ``KEY_DATA``\ k
+     - WO
+     - line
+     - 0
+   * - 0x130
+     - ``KEY_COMMIT``
+     - WO
+     - line
+     - 0
+   * - 0x134
+     - ``KEY_STATUS``
+     - RO
+     - line
+     - 0
    * - 0x140
      - ``PLOAM_RX_STATUS``
      - RO
@@ -3350,6 +3560,11 @@ framing sublayer, 1.1.0, the release of ``hbl_onu`` that first carries it.
      - 0
    * - 0x480 + 4a, a below ``alloc_ids``
      - ``TCONT_LOST_BYTES``\ a
+     - RO
+     - line
+     - 0
+   * - 0x500 to 0x518
+     - decryption counters
      - RO
      - line
      - 0
@@ -3427,7 +3642,7 @@ register is ignored without error, and a write-only register reads 0.
      - the ONU-ID is assigned; while it is 0 only broadcast PLOAM messages
        are kept
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
-     - 17:0
+     - 18:0
      - events
      - see the framing sublayer's event table
    * - ``SNAPSHOT``
@@ -3465,6 +3680,23 @@ register is ignored without error, and a write-only register reads 0.
      - 7:1
      - ``reserved``
      - reserved bits 7 to 1 of the Ind field, sent as written
+   * - ``KEY_DATA``\ k
+     - 31:0
+     - ``key``
+     - bytes 4k to 4k + 3 of the staged key, byte 4k in bits 31:24
+   * - ``KEY_COMMIT``
+     - 1:0
+     - ``slot``
+     - key slot to write
+   * - ``KEY_COMMIT``
+     - 31
+     - ``valid``
+     - valid bit written into the slot with the staged key, where 0 clears
+       the slot
+   * - ``KEY_STATUS``
+     - 3:0
+     - ``valid``
+     - bit s is the valid bit of key slot s
    * - ``PLOAM_RX_STATUS``
      - 4:0
      - ``count``
@@ -3533,6 +3765,11 @@ register is ignored without error, and a write-only register reads 0.
      - ``omci``
      - frames of this port carry ``omci`` in TUSER
    * - ``PORT_ENTRY``\ p
+     - 18:17
+     - ``key_type``
+     - key type of the port, 0 none, 1 unicast, 2 broadcast, 3 reserved
+       (taken as none)
+   * - ``PORT_ENTRY``\ p
      - 31
      - ``valid``
      - frames of this port are delivered
@@ -3551,6 +3788,16 @@ commit while ``SN_PAIR.busy`` is set. Each refusal raises PLOAM_TX_REFUSED.
 The upstream framer sends the messages as the PLOAMu section describes, and
 ``PLOAM_TX_STATUS`` reads how many wait.
 
+The key window loads the key slots of XGEM decryption. Software writes the key
+into ``KEY_DATA0`` to ``KEY_DATA3`` and then writes ``KEY_COMMIT`` with the
+slot and the valid bit. In one line cycle the commit copies the staged key and
+the valid bit into the slot, and then sets the staged key to 0. A commit with
+``valid`` 0 clears the slot to key 0 and valid 0. Keys are never read back.
+``KEY_DATA``\ k and ``KEY_COMMIT`` read 0, and ``KEY_STATUS`` gives only the
+valid bits. The cycle from which a commit applies to frames is given under Key
+changes. A line reset clears the four slots and the staged key, and an APB
+reset alone keeps both.
+
 Tables
 ~~~~~~
 
@@ -3563,7 +3810,8 @@ mix. An Alloc-ID matches the valid entry that holds it. The index of the
 matching entry is the T-CONT index used upstream. When two valid entries hold
 the same Alloc-ID, the entry with the lowest index is used. An XGEM frame
 whose Port-ID several valid entries hold is delivered once, with OMCI set when
-any of them has it. Both tables are empty after a line reset.
+any of them has it and with the bitwise OR of their key types. Both tables
+are empty after a line reset.
 
 Counters
 ~~~~~~~~
@@ -3621,10 +3869,10 @@ started and none that occurred after the write completed.
      - PLOAM messages for this ONU dropped because the FIFO was full
    * - 0x334
      - ``XGEM_DELIVERED``
-     - XGEM frames delivered on the XGEM stream
+     - XGEM frames that left on the XGEM stream
    * - 0x338
      - ``XGEM_ERRORED``
-     - delivered XGEM frames with ``errored`` set
+     - XGEM frames that left on the XGEM stream with ``errored`` set
    * - 0x33C
      - ``XGEM_IDLE``
      - idle XGEM frames
@@ -3681,6 +3929,29 @@ started and none that occurred after the write completed.
 UNDERRUN or ABANDONED. ``TCONT_LOST_BYTES``\ a counts the SDU bytes that
 those bursts carried for T-CONT a, as given under Events. Both are 32 bits,
 wrap, and are copied by the same snapshot as the counters above.
+
+The counters of XGEM decryption follow the same rules and are copied by the
+same snapshot.
+
+.. list-table:: Decryption counters (values as of the last snapshot)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x500 + 4s, s = 0 to 3
+     - ``XGEM_DECRYPTED``\ s
+     - XGEM frames decrypted with key slot s that left on the XGEM stream
+   * - 0x510
+     - ``XGEM_DROP_KEY_RESERVED``
+     - XGEM frames dropped for key index 3
+   * - 0x514
+     - ``XGEM_DROP_KEY_INVALID``
+     - XGEM frames dropped because their key slot was not valid
+   * - 0x518
+     - ``XGEM_DROP_KEY_TYPE``
+     - XGEM frames dropped because their port's key type was none or
+       reserved
 
 Framing sublayer interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3754,6 +4025,10 @@ synchronizer.
    * - 17
      - SN_PAIR_USED
      - an accepted burst takes the delay of the serial-number pair in force
+   * - 18
+     - XGEM_KEY_DROP
+     - an XGEM frame is dropped by XGEM decryption, for any of the three
+       reasons counted
 
 Framing sublayer software header
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
