@@ -439,6 +439,24 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
      - 20 frames with 16 symbol errors in every codeword, locked at a
        random bit offset on the second PSync, every frame accepted by the
        framing sublayer and the PHY's counters equal to the PHY model's
+   * - ``onu_lock_offsets_*``
+     - the PHY's lock target through ``hbl_onu`` at eight random bit offsets
+       in internal (``_int``) and compatibility (``_compat``) mode, sync at
+       the second PSync; the PHY's stream stays inside, so sync, slips and
+       counters are checked through the registers and events
+   * - ``onu_decoys_*``
+     - three decoys a frame, locked at the second true PSync, and 20 frames
+       of four to eight decoys with no false lock (``onu_decoys_dense_*``),
+       checked through the registers and events
+   * - ``onu_tod_capture_*``
+     - the PHY's timestamp target through ``hbl_onu``, in internal mode at
+       W = 64 and in compatibility mode at W = 32, each capture equal to the
+       model to the bit
+   * - ``onu_irq_*``
+     - the ``irq`` pin as the OR of both blocks' interrupts: a PHY event
+       alone, a framing sublayer event alone and both at once, cleared in
+       either order and masked by each block's enables in turn, with the
+       pin checked within the synchronizer latency of every access
 
 The upstream tests (``dv/onu/onu_us_env.*``) put bandwidth maps into the
 frames and drive the SDU source ports from the model's SDU source, which
