@@ -3,7 +3,8 @@ Test plan
 
 Expected values come from the C++ transaction-level model in ``dv/model/``,
 written from ``doc/interface.rst``, or from an independent implementation
-(reedsolo for the RS code, galois for BCH(63,51), NumPy for the keystream).
+(reedsolo for the RS code, galois for BCH(63,51), NumPy for the keystream and
+the Python package cryptography for AES-128).
 The model itself is checked against those three by ``model_checks``, whose
 self-test also checks that the SerDes model's line reset returns it to the
 word boundary of no slip. The
@@ -628,6 +629,112 @@ After a loss of signal the checks are looser until the resync. A grant of a
 frame from before the loss may get any rejection, and a burst whose window
 was open may be abandoned, with any ``tx_en`` and ``tx_data`` in its window
 from the loss on.
+
+XGEM decryption
+---------------
+
+The decryption tests drive ``hbl_onu`` as the other subsystem tests do, and
+each runs at the four shipped builds (``_xgpon_w32``, ``_xgpon_w64``,
+``_xgspon_w32`` and ``_xgspon_w64``). The model's OLT side encrypts the
+payload it builds for each port, key index and key, with AES-128 and the
+counter mode written in ``dv/model/`` from FIPS PUB 197 and the
+specification, and the framing sublayer model predicts the clear payload,
+the drops, the counters and the interrupt status. Besides the checks of
+every subsystem test, each decryption test checks the following:
+
+* every beat at the XGEM stream port, decrypted or in clear, has the
+  predicted data, TKEEP, TLAST and TUSER, the key index as received, and
+  every byte that TKEEP does not keep is zero;
+* no beat of a dropped frame reaches the port;
+* after a snapshot at the end, the seven decryption counters,
+  ``XGEM_DELIVERED``, ``XGEM_ERRORED`` and ``IRQ_STATUS`` equal the model's.
+
+The key registers are written over APB while frames run. To know which
+frames a commit applies to, the testbench watches the key slots at the
+input of the stage (``u_xgtc.u_xgem_decrypt.key_slots``) for the cycle in
+which the commit reaches them. It reads no other internal signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``onu_decrypt_line_rate_*``
+     - back-to-back XGEM frames of the smallest payloads, all of enabled
+       ports and all encrypted, none lost; the latency of every payload
+       word from the receiver's input to the port measured against 22
+       cycles, 12 more than without decryption
+   * - ``onu_decrypt_long_*``
+     - encrypted frames of PLI up to 16,383, and XGEM headers in the last
+       full 16-byte blocks of the payload, where IFC is at its largest
+   * - ``onu_decrypt_random_*``
+     - 200 random frames that mix key indices 0 to 3, key types (none,
+       unicast, broadcast, reserved and the OR of two entries) and ports,
+       with SFC values that have bit 50 set and that cross the wraparound;
+       the run at XGS-PON, W = 64, writes the dump that
+       ``decrypt_cryptography`` checks
+   * - ``onu_decrypt_keys_*``
+     - commits and clears of every slot while frames that use it are in
+       flight, each started frame finished with the key it took, and a
+       commit applied in the cycle of a frame's first beat, which must use
+       the slot's old contents
+   * - ``onu_decrypt_drops_*``
+     - every drop cause (key index 3, key type none, key type reserved and
+       the OR of a unicast and a broadcast entry, a slot not valid) among
+       delivered and errored frames, with the counters snapshotted against
+       the frames seen at the port, so a dropped frame counts only as its
+       drop (AD-1), and XGEM_KEY_DROP raised and cleared
+   * - ``onu_decrypt_pli_*``
+     - encrypted frames of every PLI modulo 16, truncated frames, among
+       them some whose last beat keeps no byte, and PLI-0 frames, with every
+       byte that TKEEP does not keep zero (AD-2)
+   * - ``onu_decrypt_resets_*``
+     - a line reset and an APB reset alone in mid-traffic of encrypted
+       frames, and an access in the first cycle after each; the line reset
+       clears the key slots (``KEY_STATUS`` 0), and the APB reset keeps them
+       and the traffic
+
+The AES-128 core and the counter mode are also checked apart from the
+model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Id
+     - What it checks
+   * - AES-128 core testbench
+     - ``aes128``
+     - the known-answer vectors of FIPS PUB 197, kept in
+       ``dv/tests/cases/``, then random keys and blocks with a new key in
+       every cycle, back to back and with gaps, each output 11 cycles after
+       its input and equal to the Python package cryptography's
+   * - independent check
+     - ``decrypt_cryptography``
+     - the Python package cryptography decrypts the model's ciphertexts of
+       ``onu_decrypt_random_xgspon_w64``, forming each counter block itself
+       from the SFC and ``hdr_word``, and the result must equal the payload
+       that ``hbl_onu`` delivered
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - frames of each key index 0 to 3 on ports of each key type, with
+       every slot used
+     - ``onu_decrypt_random_*``, ``onu_decrypt_keys_*``
+   * - each drop cause
+     - ``onu_decrypt_drops_*``, ``onu_decrypt_random_*``
+   * - a commit applied in the cycle of a frame's first beat
+     - ``onu_decrypt_keys_*``
+   * - block starts at each width, at every beat that begins a 16-byte
+       block, with a full and a partly kept beat
+     - ``onu_decrypt_pli_*``, ``onu_decrypt_long_*``
+
+``make formal`` proves, to a depth of DEPTH cycles, that each keystream block
+that the stage launches meets exactly the beats of its 16-byte block of the
+payload.
 
 Unit testbenches and proofs
 ---------------------------
