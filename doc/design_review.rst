@@ -702,3 +702,43 @@ changed.
        tops, and ``onu_us_timing`` counts the verdicts that its environment
        has checked against the model.
      - ``make lint``, ``make elab``, ``onu_us_timing_*``
+
+Review of the XGEM decryption plan
+----------------------------------
+
+The plan of XGEM decryption in the framing sublayer was reviewed in the same
+way, and the plan was changed for each case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - AD-1
+     - medium
+     - A frame with key index 3 on an enabled port was counted as delivered
+       by XGEM receive, whose last beat raised ``frame_delivered``, and was
+       then dropped by the decryption stage, so ``XGEM_DELIVERED`` read one
+       frame more than the port carried. A frame with no valid key or of a
+       port with no key type was counted the same way, and an errored one
+       also in ``XGEM_ERRORED``.
+     - ``frame_delivered`` and ``frame_errored`` are raised where a frame
+       leaves the port, and a dropped frame raises only its drop event.
+     - ``onu_decrypt_drops_*`` (every drop cause among delivered and errored
+       frames, the counters snapshotted against the frames seen at the
+       port).
+   * - AD-2
+     - medium
+     - The whole beat was XORed with the keystream, so the bytes that TKEEP
+       does not keep came out non-zero and carried keystream: bytes 5 to 7
+       of the last beat of a PLI-5 frame at W = 64, the TKEEP-0 beat of a
+       truncated frame and the one beat of a PLI-0 frame. The stream's rule
+       is that such bytes are zero.
+     - Only the kept bytes are XORed, and no block is launched for a beat
+       that keeps no byte.
+     - ``onu_decrypt_pli_*`` (every PLI modulo 16, truncated and PLI-0
+       frames, every byte outside TKEEP zero).
