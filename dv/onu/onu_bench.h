@@ -30,6 +30,22 @@ constexpr uint64_t kCollectCycles = 128;
 
 inline uint32_t xgtc_reg(uint32_t offset) { return HBL_XGTC_WINDOW + offset; }
 
+// key registers, decryption counters and the key type of a Port-ID entry
+constexpr uint32_t kKeyDataOffset = 0x120;
+constexpr uint32_t kKeyCommitOffset = 0x130;
+constexpr uint32_t kKeyStatusOffset = 0x134;
+constexpr uint32_t kKeyCommitValid = 1u << 31;
+constexpr uint32_t kDecryptCountersOffset = 0x500;
+constexpr unsigned kDecryptCounters = 7;
+constexpr unsigned kPortKeyTypeShift = 17;
+constexpr unsigned kIrqKeyDropShift = 18;
+constexpr uint32_t kIrqMask = (1u << 19) - 1;
+
+// The testbench's watcher of the key slots at the decryption stage's input
+// calls this at the first line edge that sees a slot changed. Only one bench
+// sets it at a time.
+extern std::function<void(unsigned slot, bool valid, const aes::Key& key)> key_slot_watch;
+
 // a PHY start above this, for a burst of profile 0, is not LATE under
 // OnuBench::reject_grants() in XGS-PON
 constexpr uint32_t kLateStartLimit = 32769;
@@ -59,8 +75,8 @@ inline XgemUser decode_user(const std::array<uint32_t, 4>& words) {
 
 // The line, the PHY model and the framing sublayer model beside hbl_onu.
 // Delivered frames are predicted as the PHY model finishes them, which can be
-// after the design has sent their XGEM frames, so stream beats wait here
-// until their prediction is in.
+// after the design has sent their XGEM frames, so packets wait in the
+// stream's scoreboard until their prediction is in.
 class OnuBench {
  public:
   OnuBench(Harness& h, unsigned offset)
@@ -85,6 +101,8 @@ class OnuBench {
       if (slip) serdes.slip_pulse(cycle);
     };
     h.on_xgem_beat = [this](const XgemStreamBeat& beat) { take_beat(beat); };
+    stream.set_decrypt(&key_slots);
+    key_slot_watch = [this](unsigned slot, bool valid, const aes::Key& key) { slot_seen(slot, valid, key); };
     strobe_phase = unsigned(h.random_below(4));
     h.us_source = [this](uint64_t cycle, LineInputs& in) {
       in.tx_strobe = !this->h.xgspon() && (cycle & 3) == strobe_phase;
@@ -124,6 +142,7 @@ class OnuBench {
     h.on_xgem_beat = nullptr;
     h.us_source = nullptr;
     h.on_line_outputs = nullptr;
+    key_slot_watch = nullptr;
   }
 
   // registers
@@ -147,10 +166,11 @@ class OnuBench {
     for (unsigned p = 0; p < ports && p < wanted.ports.size(); ++p) {
       const PortEntry& entry = wanted.ports[p];
       const PortEntry& old = config.ports[p];
-      if (entry.valid == old.valid && entry.port_id == old.port_id && entry.omci == old.omci) continue;
-      write(xgtc_reg(HBL_XGTC_PORT_ENTRY_OFFSET(p)), HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_PORT_ID, entry.port_id) |
-                                                         HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_OMCI, entry.omci) |
-                                                         HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_VALID, entry.valid));
+      if (entry.valid == old.valid && entry.port_id == old.port_id && entry.omci == old.omci &&
+          entry.key_type == old.key_type) {
+        continue;
+      }
+      write(xgtc_reg(HBL_XGTC_PORT_ENTRY_OFFSET(p)), port_entry(entry));
     }
     for (unsigned a = 0; a < alloc_ids && a < wanted.allocs.size(); ++a) {
       const AllocEntry& entry = wanted.allocs[a];
@@ -171,6 +191,11 @@ class OnuBench {
     config.fec_on = wanted.fec_on & 0xF;
     config.grants_held = wanted.grants_held;
     pending_configs_[from_sfc] = config;
+  }
+
+  static uint32_t port_entry(const PortEntry& entry) {
+    return HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_PORT_ID, entry.port_id) | HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_OMCI, entry.omci) |
+           uint32_t(entry.key_type & 3) << kPortKeyTypeShift | HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_VALID, entry.valid);
   }
 
   static uint32_t alloc_entry(const AllocEntry& entry) {
@@ -233,6 +258,12 @@ class OnuBench {
   // reset values. Frames finished before it are predicted first.
   void line_reset_models() {
     predict_now();
+    stream.settle(h.line_cycle());
+    cover_port_counts();
+    stream.clear_counts();
+    key_slots.line_reset(h.line_cycle());
+    pending_keys_.clear();
+    staged_key_ = aes::Key{};
     serdes.line_reset();
     phy = Predictor(h.width());
     phy.set_keep_codewords(true);
@@ -255,6 +286,50 @@ class OnuBench {
     staged_delay = 0;
     pending_releases_.clear();
     pops_after_.clear();
+  }
+
+  // key registers
+
+  // Stages `key` in KEY_DATA0..3 (unless `stage` is false, which commits the
+  // staging register as it stands) and commits it to `slot` with the valid
+  // bit, or clears the slot. The model takes the new contents from the cycle
+  // that the watcher of the slots reports.
+  void commit_key(unsigned slot, bool valid, const aes::Key& key, bool stage = true) {
+    if (valid && stage) {
+      for (unsigned k = 0; k < 4; ++k) {
+        const uint8_t* word = &key[4 * k];
+        write(xgtc_reg(kKeyDataOffset + 4 * k),
+              uint32_t(word[0]) << 24 | uint32_t(word[1]) << 16 | uint32_t(word[2]) << 8 | word[3]);
+      }
+      staged_key_ = key;
+    }
+    write(xgtc_reg(kKeyCommitOffset), (slot & 3) | (valid ? kKeyCommitValid : 0));
+    KeySlot wanted;
+    wanted.valid = valid;
+    wanted.key = valid ? staged_key_ : aes::Key{};
+    staged_key_ = aes::Key{};
+    ++key_commits;
+    // a commit that leaves the slot as it was changes nothing the watcher sees
+    if (wanted == newest_slot(slot & 3)) return;
+    pending_keys_.push_back({slot & 3, wanted});
+  }
+
+  void clear_key(unsigned slot) { commit_key(slot, false, aes::Key{}); }
+
+  // runs until every commit written has reached the slots
+  void wait_keys(uint64_t limit = 512) {
+    for (uint64_t i = 0; i < limit && !pending_keys_.empty(); ++i) h.run_line_cycles(1);
+    if (!pending_keys_.empty()) {
+      h.fail("onu: a commit of key slot " + std::to_string(pending_keys_.front().slot) + " never reached the slots");
+      pending_keys_.clear();
+    }
+  }
+
+  // KEY_STATUS as the model's slots give it
+  uint32_t key_status() const {
+    uint32_t status = 0;
+    for (unsigned slot = 0; slot < kKeySlots; ++slot) status |= uint32_t(newest_slot(slot).valid) << slot;
+    return status;
   }
 
   // predictions of every frame, or frame map, that the PHY model has finished
@@ -429,9 +504,9 @@ class OnuBench {
     h.run_line_cycles(4000);
     phy.finish();
     collect();
-    feed_stream(true);
     stream.finish();
     for (const std::string& error : stream.errors()) h.fail("onu: " + error);
+    cover_port_counts();
     if (drain) {
       drain_ploams();
       if (!expected_ploams_.empty()) {
@@ -456,8 +531,9 @@ class OnuBench {
   // descriptor taken, and no T-CONT loses a burst.
   void check_counters() {
     write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
+    const EventCounts totals = port_totals(predictor.totals(), stream.port_counts());
     std::vector<uint64_t> expected;
-    for (uint64_t value : counter_registers(predictor.totals())) expected.push_back(value);
+    for (uint64_t value : counter_registers(totals)) expected.push_back(value);
     expected.push_back(grants.taken_since_reset());
     expected.resize(HBL_XGTC_COUNTERS, 0);
     expected[(HBL_XGTC_SN_PAIRS_USED_OFFSET - HBL_XGTC_FRAMES_ACCEPTED_OFFSET) / 4] = predictor.totals().sn_pair_used;
@@ -476,6 +552,17 @@ class OnuBench {
                std::to_string(expected[i]));
       }
     }
+    static const char* const decrypt_names[kDecryptCounters] = {
+        "XGEM_DECRYPTED0", "XGEM_DECRYPTED1", "XGEM_DECRYPTED2", "XGEM_DECRYPTED3",
+        "XGEM_DROP_KEY_RESERVED", "XGEM_DROP_KEY_INVALID", "XGEM_DROP_KEY_TYPE"};
+    const auto decrypt = decrypt_registers(totals);
+    for (unsigned i = 0; i < kDecryptCounters; ++i) {
+      const uint32_t value = read(xgtc_reg(kDecryptCountersOffset + 4 * i));
+      if (value != uint32_t(decrypt[i])) {
+        h.fail(std::string("onu: counter ") + decrypt_names[i] + " reads " + std::to_string(value) + ", model " +
+               std::to_string(decrypt[i]));
+      }
+    }
     for (unsigned a = 0; a < alloc_ids; ++a) {
       const uint32_t value = read(xgtc_reg(HBL_XGTC_TCONT_LOST_OFFSET(a)));
       if (value != 0) h.fail("onu: TCONT_LOST" + std::to_string(a) + " reads " + std::to_string(value) + ", model 0");
@@ -483,8 +570,8 @@ class OnuBench {
   }
 
   void check_irq() {
-    const uint32_t status = read(xgtc_reg(HBL_XGTC_IRQ_STATUS_OFFSET)) & HBL_XGTC_IRQ_MASK;
-    const uint32_t expected = irq_bits(predictor.totals()) |
+    const uint32_t status = read(xgtc_reg(HBL_XGTC_IRQ_STATUS_OFFSET)) & kIrqMask;
+    const uint32_t expected = irq_bits(port_totals(predictor.totals(), stream.port_counts())) |
                               uint32_t(grants.taken_since_reset() > 0) << HBL_XGTC_IRQ_GRANT_REJECTED_SHIFT |
                               uint32_t(refused_since_reset() > 0) << HBL_XGTC_IRQ_PLOAM_TX_REFUSED_SHIFT;
     if (status != expected) h.fail("onu: IRQ_STATUS " + hex(status) + ", model " + hex(expected));
@@ -536,6 +623,16 @@ class OnuBench {
   uint32_t staged_delay = 0;  // SN_DELAY as last written
   // results of the commits, in order, as the model applies them
   std::vector<bool> commit_results;
+  // the ONU's key slots over line cycles, as the commits reached them
+  KeySlotHistory key_slots;
+  struct KeyChange {
+    unsigned slot;
+    uint64_t cycle;  // the slot holds the new contents from the edge ending it
+  };
+  std::vector<KeyChange> key_changes;
+  uint64_t key_commits = 0;
+  // every packet as it left the port
+  std::function<void(const std::vector<XgemStreamBeat>&)> on_packet;
 
  private:
   static constexpr uint64_t kNoFrame = UINT64_MAX;
@@ -640,6 +737,7 @@ class OnuBench {
       }
       emit_grants(prediction, emitted);
       cover::onu_frame(delivered, prediction, predictor.config(), predictor.ploam_count());
+      cover_frames(prediction);
       ++frames_predicted;
       stream.expect(prediction);
       for (const PloamRx& message : prediction.ploams) {
@@ -647,26 +745,91 @@ class OnuBench {
       }
       if (keep_predictions) predictions.push_back(std::move(prediction));
     }
-    feed_stream(false);
     compare_ploams();
   }
 
+  // The stage's scoreboard holds a packet until its frame is predicted, so
+  // beats go to it at once, with their port cycle.
   void take_beat(const XgemStreamBeat& beat) {
-    beats_.push_back(beat);
-    if (beat.last) ++packets_waiting_;
-    feed_stream(false);
+    stream.beat(beat.data, beat.keep, beat.last, decode_user(beat.user), beat.cycle);
+    packet_.push_back(beat);
+    if (!beat.last) return;
+    cover_packet(packet_);
+    if (on_packet) on_packet(packet_);
+    packet_.clear();
   }
 
-  // packets go to the scoreboard once their frame is predicted, and all of
-  // them at the end
-  void feed_stream(bool all) {
-    while (!beats_.empty() && (all || (packets_waiting_ > 0 && stream.pending() > 0))) {
-      const XgemStreamBeat beat = beats_.front();
-      beats_.pop_front();
-      stream.beat(beat.data, beat.keep, beat.last, decode_user(beat.user));
-      if (beat.last) --packets_waiting_;
-      if (!all && beat.last && stream.pending() == 0) break;
+  // the contents of a slot once the commits written have reached it
+  KeySlot newest_slot(unsigned slot) const {
+    for (auto it = pending_keys_.rbegin(); it != pending_keys_.rend(); ++it) {
+      if (it->slot == slot) return it->contents;
     }
+    return key_slots.latest()[slot];
+  }
+
+  // A change seen by the watcher is the oldest commit of that slot not yet
+  // seen. Contents equal to the model's are those of a line reset.
+  void slot_seen(unsigned slot, bool valid, const aes::Key& key) {
+    // the watcher sees the change one edge after the edge that made it
+    const uint64_t cycle = h.line_cycle() - 1;
+    KeySlot seen;
+    seen.valid = valid;
+    seen.key = key;
+    for (auto it = pending_keys_.begin(); it != pending_keys_.end(); ++it) {
+      if (it->slot != slot) continue;
+      if (!(it->contents == seen)) break;
+      key_slots.commit(cycle, slot, it->contents.valid, it->contents.key);
+      key_changes.push_back({slot, cycle});
+      pending_keys_.erase(it);
+      return;
+    }
+    if (key_slots.latest()[slot] == seen) return;
+    h.fail("onu: key slot " + std::to_string(slot) + " changed in line cycle " + std::to_string(cycle) +
+           " to valid " + std::to_string(valid) + " key " + aes::to_hex(key) + ", which no commit wrote");
+  }
+
+  // Cover points of the stage: the key index and key type of every frame
+  // that reaches it, the slots used and the drops, and the blocks started
+  // at the port. A delivered packet with key index 1 or 2 was decrypted.
+  void cover_frames(const FramePrediction& prediction) {
+    static const char* const types[] = {"none", "unicast", "broadcast", "reserved"};
+    for (const XgemRx& xgem : prediction.xgem) {
+      const unsigned index = xgem.header.key_index & 3;
+      const unsigned type = xgem.key_type & 3;
+      cover::hit("xgtc.key_index_" + std::to_string(index) + "_type_" + types[type]);
+      if (index != 1 && index != 2) continue;
+      if (type == kKeyNone) cover::hit("xgtc.drop_key_type_none");
+      if (type != kKeyReserved) continue;
+      bool single = false;
+      for (const PortEntry& entry : predictor.config().ports) {
+        single = single || (entry.valid && entry.port_id == xgem.header.port_id && entry.key_type == kKeyReserved);
+      }
+      cover::hit(single ? "xgtc.drop_key_type_reserved" : "xgtc.drop_key_type_or");
+    }
+  }
+
+  void cover_packet(const std::vector<XgemStreamBeat>& packet) {
+    const unsigned index = decode_user(packet.front().user).key_index;
+    if (index != 1 && index != 2) return;
+    const unsigned lanes = unsigned(h.width() / 8);
+    const uint32_t full = (1u << lanes) - 1;
+    for (size_t b = 0; b < packet.size(); ++b) {
+      const uint32_t keep = packet[b].keep & full;
+      if (keep == 0) {
+        cover::hit("xgtc.decrypt_keep0_beat");
+      } else if (b * lanes % aes::kBlockBytes == 0) {
+        cover::hit("xgtc.block_start_w" + std::to_string(h.width()) + (keep == full ? "_full" : "_partial"));
+      }
+    }
+  }
+
+  void cover_port_counts() {
+    const EventCounts& port = stream.port_counts();
+    for (unsigned slot = 0; slot < kKeySlots; ++slot) {
+      if (port.frame_decrypted[slot]) cover::hit("xgtc.decrypt_slot_" + std::to_string(slot), port.frame_decrypted[slot]);
+    }
+    if (port.drop_key_reserved) cover::hit("xgtc.drop_key_reserved", port.drop_key_reserved);
+    if (port.drop_key_invalid) cover::hit("xgtc.drop_key_invalid", port.drop_key_invalid);
   }
 
   void compare_ploams() {
@@ -694,8 +857,13 @@ class OnuBench {
   DeliveredFrame head_partial_;
   FramePrediction head_;
   size_t head_emitted_ = 0;
-  std::deque<XgemStreamBeat> beats_;
-  uint64_t packets_waiting_ = 0;
+  std::vector<XgemStreamBeat> packet_;
+  struct PendingKey {
+    unsigned slot;
+    KeySlot contents;
+  };
+  std::deque<PendingKey> pending_keys_;
+  aes::Key staged_key_{};
   std::map<uint64_t, OnuConfig> pending_configs_;
   struct PendingCommit {
     PloamMessage message;

@@ -42,6 +42,35 @@ module tb_onu
   assign link_us_tkeep    = u_dut.us_tkeep;
   assign link_us_tlast    = u_dut.us_tlast;
 
+  // The key slots at the decryption stage's input, the one internal point the
+  // harness watches. A change is reported at the first edge that sees it,
+  // one edge after the edge that made it. A netlist has no such hierarchy.
+`ifndef HBL_GATE
+  import "DPI-C" function void hbl_key_slot_changed(
+    input int slot,
+    input int valid,
+    input int key_word0,
+    input int key_word1,
+    input int key_word2,
+    input int key_word3
+  );
+
+  hbl_xgtc_pkg::hbl_key_slot_t key_slots_seen[hbl_xgtc_pkg::KEY_SLOTS];
+
+  always @(posedge clk_line) begin
+    for (int slot = 0; slot < hbl_xgtc_pkg::KEY_SLOTS; slot++) begin
+      if (u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot] != key_slots_seen[slot]) begin
+        hbl_key_slot_changed(slot, int'(u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot].valid),
+                             int'(u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot].key[127:96]),
+                             int'(u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot].key[95:64]),
+                             int'(u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot].key[63:32]),
+                             int'(u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot].key[31:0]));
+      end
+      key_slots_seen[slot] <= u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot];
+    end
+  end
+`endif
+
   // unused harness ports
   assign m_axis_tvalid    = 1'b0;
   assign m_axis_tdata     = '0;
