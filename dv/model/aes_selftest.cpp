@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -75,7 +76,8 @@ void check_counter(std::mt19937_64& rng) {
   const uint64_t sfc = (uint64_t(1) << 51) - 1;
   const aes::Block initial = aes::initial_counter(sfc, 0x1237);
   const uint64_t half = ((uint64_t(1) << 50) - 1) << 14 | 0x48D;
-  check(aes::high_of(initial) == half && aes::low_of(initial) == half, "counter: initial block " + aes::to_hex(initial));
+  check(aes::high_of(initial) == half && aes::low_of(initial) == half,
+        "counter: initial block " + aes::to_hex(initial));
   check(aes::initial_counter(0x4A5A5A5A5A5A5ull, 8464 * 4) == aes::initial_counter(0x0A5A5A5A5A5A5ull, 8464 * 4 + 3),
         "counter: bit 50 or the low hdr_word bits used");
   check(aes::low_of(aes::initial_counter(0, 33856)) == 8464, "counter: IFC of the last header word");
@@ -104,7 +106,8 @@ void check_counter(std::mt19937_64& rng) {
     const size_t from = rng() % plain.size();
     std::vector<uint8_t> tail(plain.begin() + long(from), plain.end());
     aes::ctr_apply(key, first, tail.data(), tail.size(), from);
-    check(std::equal(tail.begin(), tail.end(), sent.begin() + long(from)), "ctr: tail from byte " + std::to_string(from));
+    check(std::equal(tail.begin(), tail.end(), sent.begin() + long(from)),
+          "ctr: tail from byte " + std::to_string(from));
   }
 }
 
@@ -212,6 +215,17 @@ void check_frames(std::mt19937_64& rng, bool xgspon) {
               counts.frame_decrypted[3] == 0,
           mode + "decrypted per slot " + counts.describe());
 
+    const FramePrediction port = at_port(got, slots);
+    bool plain = port.xgem.size() == 14;
+    for (size_t i = 0; plain && i < port.xgem.size(); ++i) {
+      const PlacedXgem* placed = nullptr;
+      for (const PlacedXgem& p : frame.xgem) placed = p.offset == 4 * port.xgem[i].hdr_word ? &p : placed;
+      plain = placed && port.xgem[i].payload == placed->sdu;
+    }
+    check(plain && port.events.frame_delivered == 14 && port.events.key_drops() == 18 &&
+              port.events.frame_idle == got.events.frame_idle,
+          mode + "at the port: " + port.events.describe());
+
     const Intended meant = intended(frame, spec, config, slots);
     check(meant.events.frame_delivered == counts.frame_delivered && meant.events.key_drops() == counts.key_drops() &&
               meant.events.frame_decrypted == counts.frame_decrypted && meant.delivered.size() == 14,
@@ -256,10 +270,13 @@ void check_history() {
   history.commit(100, 1, true, two);
   history.commit(200, 0, true, two);
   history.clear(300, 1);
-  check(!history.at(100)[0].valid && history.at(101)[0].valid && history.at(101)[1].key == two, "history: commit at 100");
+  check(!history.at(100)[0].valid && history.at(101)[0].valid && history.at(101)[1].key == two,
+        "history: commit at 100");
   check(history.at(200)[0].key == one && history.at(201)[0].key == two, "history: commit at 200");
-  check(history.at(300)[1].valid && !history.at(301)[1].valid && history.at(301)[1].key == aes::Key{}, "history: clear");
-  check(history.during(150, 250).size() == 2 && history.during(0, 100).size() == 1 && history.during(0, UINT64_MAX).size() == 4,
+  check(history.at(300)[1].valid && !history.at(301)[1].valid && history.at(301)[1].key == aes::Key{},
+        "history: clear");
+  check(history.during(150, 250).size() == 2 && history.during(0, 100).size() == 1 &&
+            history.during(0, UINT64_MAX).size() == 4,
         "history: versions in a window");
   history.line_reset(400);
   check(!history.at(401)[0].valid && history.at(400)[0].valid && history.commits() == 4, "history: line reset");
@@ -378,6 +395,35 @@ void check_checker(std::mt19937_64& rng, int width) {
   checker.finish();
   check(checker.errors().empty(), tag + "finish after the settle");
 
+  // beats without a cycle take the slots as they stand last
+  KeySlotHistory loaded;
+  loaded.commit(0, 0, true, keys.slots[0].key);
+  XgemStreamChecker timeless(width, true);
+  timeless.set_decrypt(&loaded);
+  timeless.expect(got);
+  for (unsigned i : {0u, 1u, 2u}) {
+    const XgemRx out = port_frame(i, loaded.latest());
+    XgemUser user = user_of(out);
+    for (const XgemBeat& beat : out.beats(width, true)) {
+      user.errored = beat.errored;
+      timeless.beat(beat.data, beat.keep, beat.last, user);
+    }
+  }
+  timeless.finish();
+  check(timeless.errors().empty() && timeless.port_counts().frame_decrypted[0] == 2 &&
+            timeless.port_counts().drop_key_invalid == 1,
+        tag + "beats without a cycle: " + timeless.port_counts().describe() +
+            (timeless.errors().empty() ? "" : " " + timeless.errors().front()));
+
+  // a line reset loses the frames in flight without events
+  XgemStreamChecker reset(width, true);
+  reset.set_decrypt(&history);
+  reset.expect(got);
+  send(reset, {port_frame(2, history.latest()), 5000}, width);
+  check(reset.line_reset() == 3 && reset.port_counts().frame_delivered == 0, tag + "line reset");
+  reset.finish();
+  check(reset.errors().empty(), tag + "errors after the line reset");
+
   // no stage: key indices pass as before
   XgemStreamChecker plain(width, true);
   plain.expect(got);
@@ -385,6 +431,83 @@ void check_checker(std::mt19937_64& rng, int width) {
   plain.finish();
   check(plain.errors().empty() && plain.frames_checked() == 6 && plain.port_counts().frame_delivered == 0,
         tag + "without the stage");
+}
+
+// Random frames through the receiver, a stage run from key_decision with
+// commits landing on and next to first beats, and the scoreboard, which must
+// find the same outcomes from the packets alone.
+void check_random_stage(std::mt19937_64& rng, int width, bool xgspon) {
+  const std::string tag = std::string("random stage ") + (xgspon ? "XGS-PON" : "XG-PON") + " W = " +
+                          std::to_string(width) + ": ";
+  OnuConfig config = key_config(xgspon);
+  config.ports.clear();
+  const uint32_t port_ids[] = {0x1001, 0x1002, 0x1003, 0x2abc};
+  // second entries: the first two Port-IDs keep a usable key type, the
+  // others take any, which ORs
+  const unsigned types[] = {kKeyUnicast, kKeyBroadcast, unsigned(rng() % 4), kKeyNone};
+  for (unsigned p = 0; p < 8; ++p) {
+    unsigned type = types[p % 4];
+    if (p >= 4) type = p < 6 ? (rng() % 2 ? type : kKeyNone) : unsigned(rng() % 4);
+    config.ports.push_back({p != 7, port_ids[p % 4], p == 0, type});
+  }
+  OltKeys keys = olt_keys(rng);
+  keys.port_key_type = {{0x1001, kKeyUnicast}, {0x1002, kKeyBroadcast}, {0x1003, kKeyUnicast}};
+  RandomOptions options;
+  options.xgspon = xgspon;
+  options.onu_id = 0x123;
+  options.port_ids = {0x1001, 0x1002, 0x1003, 0x2abc};
+  options.max_frames = 60;
+  options.max_sdu = 300;
+  options.header_flip_rate = 0;
+
+  KeySlotHistory history;
+  XgemStreamChecker checker(width, true);
+  checker.set_decrypt(&history);
+  EventCounts want;
+  uint64_t cycle = 100;
+  unsigned on_first_beat = 0;
+  for (unsigned n = 0; n < 16; ++n) {
+    XgtcFrameSpec spec = random_frame(rng, options);
+    spec.keys = &keys;
+    spec.sfc = (rng() & kFieldMask) | (n % 2 ? uint64_t(1) << 50 : 0);
+    const XgtcFrame frame = build_frame(spec);
+    OnuPredictor predictor(config);
+    const FramePrediction got = predictor.frame(clean_delivery(frame.bytes, spec.sfc));
+    std::vector<std::pair<XgemRx, uint64_t>> packets;
+    for (const XgemRx& rx : got.xgem) {
+      const uint64_t first = cycle;
+      const size_t beats = rx.beats(width, true).size();
+      cycle += beats + rng() % 3;
+      // now and then a commit in the cycle of the first beat or the one before
+      if (rng() % 4 == 0) {
+        const uint64_t at = first - rng() % 2;
+        if (at == first) ++on_first_beat;
+        const unsigned slot = unsigned(rng() % kKeySlots);
+        const bool valid = rng() % 3 != 0;
+        history.commit(at, slot, valid, rng() % 2 ? keys.slots[slot].key : random_key(rng));
+      }
+      const KeyDecision decision = key_decision(rx.header.key_index, rx.key_type, history.at(first));
+      count_outcome(rx, decision, want);
+      if (!decision.dropped()) packets.emplace_back(decrypt_frame(rx, decision), first + kDecryptLatency);
+    }
+    // the packets of a frame can reach the scoreboard before its prediction
+    const size_t early = packets.empty() ? 0 : rng() % 3;
+    for (size_t i = 0; i < early && i < packets.size(); ++i) send(checker, {packets[i].first, packets[i].second}, width);
+    checker.expect(got);
+    for (size_t i = early; i < packets.size(); ++i) send(checker, {packets[i].first, packets[i].second}, width);
+  }
+  checker.finish();
+  const EventCounts& seen = checker.port_counts();
+  check(checker.errors().empty(), tag + (checker.errors().empty() ? "" : checker.errors().front()));
+  check(seen.frame_delivered == want.frame_delivered && seen.frame_errored == want.frame_errored &&
+            seen.frame_decrypted == want.frame_decrypted && seen.drop_key_reserved == want.drop_key_reserved &&
+            seen.drop_key_invalid == want.drop_key_invalid && seen.drop_key_type == want.drop_key_type,
+        tag + "counts " + seen.describe() + ", stage " + want.describe());
+  uint64_t decrypted = 0;
+  for (uint64_t count : want.frame_decrypted) decrypted += count;
+  check(decrypted > 10 && want.drop_key_invalid > 5 && want.drop_key_type > 5 && want.drop_key_reserved > 5 &&
+            on_first_beat > 5,
+        tag + "too few cases: " + std::to_string(on_first_beat) + " commits on a first beat, " + want.describe());
 }
 
 // vectors for the check against the cryptography package
@@ -433,6 +556,9 @@ int main(int argc, char** argv) {
   for (bool xgspon : {false, true}) check_frames(rng, xgspon);
   check_history();
   for (int width : {32, 64}) check_checker(rng, width);
+  for (int width : {32, 64}) {
+    for (bool xgspon : {false, true}) check_random_stage(rng, width, xgspon);
+  }
   std::printf("aes_selftest: %d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }
