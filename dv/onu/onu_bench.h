@@ -258,9 +258,8 @@ class OnuBench {
   // reset values. Frames finished before it are predicted first.
   void line_reset_models() {
     predict_now();
-    stream.settle(h.line_cycle());
     cover_port_counts();
-    stream.clear_counts();
+    stream.line_reset();
     key_slots.line_reset(h.line_cycle());
     pending_keys_.clear();
     staged_key_ = aes::Key{};
