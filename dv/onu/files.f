@@ -44,7 +44,12 @@ rtl/hbl_xgtc_us_framer_pkg.sv
 rtl/hbl_xgtc_ds_parse.sv
 rtl/hbl_xgtc_ploam_rx.sv
 rtl/hbl_xgem_rx_delineate.sv
+rtl/hbl_aes128_sbox.sv
+rtl/hbl_aes128_key_step.sv
+rtl/hbl_aes128_round.sv
+rtl/hbl_aes128.sv
 rtl/hbl_xgem_rx.sv
+rtl/hbl_xgem_decrypt.sv
 rtl/hbl_xgtc_bwmap_fifo.sv
 rtl/hbl_xgtc_bwmap_grant.sv
 rtl/hbl_xgtc_bwmap.sv
@@ -52,6 +57,7 @@ rtl/hbl_xgem_tx.sv
 rtl/hbl_xgtc_ploam_tx.sv
 rtl/hbl_xgtc_us_framer.sv
 rtl/hbl_xgtc_regs_tables.sv
+rtl/hbl_xgtc_regs_keys.sv
 rtl/hbl_xgtc_regs_counters.sv
 rtl/hbl_xgtc_regs_line.sv
 rtl/hbl_xgtc_regs.sv
