@@ -163,14 +163,17 @@ HBL_TEST(onu_decrypt_long) {
     XgtcFrameSpec spec = env.empty_spec();
     uint32_t position = header_bytes(0, 0);
     const uint32_t last_size = xgem_size(last_pli, xgspon);
+    // long frames while the rest is more than the largest PLI, leaving a
+    // filler of at least a header
     bool first = true;
-    while (end - position - last_size >= xgem_size(16383, xgspon) + 2 * kXgemHeaderBytes + 8) {
-      const uint32_t pli = first ? 16383 : 16000 + uint32_t(h.random_below(384));
+    while (end - position - last_size > kMaxPli + kXgemHeaderBytes) {
+      uint32_t pli = first ? kMaxPli : 16000 + uint32_t(h.random_below(kMaxPli - 16000 + 1));
+      if (xgem_size(pli, xgspon) + kXgemHeaderBytes > end - position - last_size) pli = 16000;
       first = false;
       spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)), pli));
       position += xgem_size(pli, xgspon);
     }
-    // a filler of the mode's alignment, then the last frame at the end
+    // the filler, then the last frame at the end
     const uint32_t filler = end - position - last_size - kXgemHeaderBytes;
     spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)), filler));
     spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)), last_pli));
@@ -186,7 +189,7 @@ HBL_TEST(onu_decrypt_long) {
   // the layout as the stimulus meant it
   uint32_t longest = 0;
   for (const auto& placed : env.sent) longest = std::max(longest, uint32_t(placed.second.sdu.size()));
-  if (longest != 16383) h.fail("onu: the longest frame sent has PLI " + std::to_string(longest));
+  if (longest != kMaxPli) h.fail("onu: the longest frame sent has PLI " + std::to_string(longest));
   if (tail_words[0] / 4 != top_ifc) {
     h.fail("onu: the last header is at IFC " + std::to_string(tail_words[0] / 4) + ", not " + std::to_string(top_ifc));
   }
