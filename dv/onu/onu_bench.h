@@ -258,8 +258,10 @@ class OnuBench {
   // reset values. Frames finished before it are predicted first.
   void line_reset_models() {
     predict_now();
+    feed_stream(true);
     cover_port_counts();
     stream.line_reset();
+    predicted_sfcs_.clear();
     key_slots.line_reset(h.line_cycle());
     pending_keys_.clear();
     staged_key_ = aes::Key{};
@@ -302,15 +304,16 @@ class OnuBench {
       }
       staged_key_ = key;
     }
-    write(xgtc_reg(kKeyCommitOffset), (slot & 3) | (valid ? kKeyCommitValid : 0));
+    // The slot can change before the write completes, so the commit is
+    // expected first. One that leaves the slot as it was changes nothing the
+    // watcher sees.
     KeySlot wanted;
     wanted.valid = valid;
     wanted.key = valid ? staged_key_ : aes::Key{};
     staged_key_ = aes::Key{};
     ++key_commits;
-    // a commit that leaves the slot as it was changes nothing the watcher sees
-    if (wanted == newest_slot(slot & 3)) return;
-    pending_keys_.push_back({slot & 3, wanted});
+    if (!(wanted == newest_slot(slot & 3))) pending_keys_.push_back({slot & 3, wanted});
+    write(xgtc_reg(kKeyCommitOffset), (slot & 3) | (valid ? kKeyCommitValid : 0));
   }
 
   void clear_key(unsigned slot) { commit_key(slot, false, aes::Key{}); }
@@ -503,6 +506,7 @@ class OnuBench {
     h.run_line_cycles(4000);
     phy.finish();
     collect();
+    feed_stream(true);
     stream.finish();
     for (const std::string& error : stream.errors()) h.fail("onu: " + error);
     cover_port_counts();
@@ -739,23 +743,40 @@ class OnuBench {
       cover_frames(prediction);
       ++frames_predicted;
       stream.expect(prediction);
+      predicted_sfcs_.insert(prediction.sfc);
       for (const PloamRx& message : prediction.ploams) {
         if (message.kept) expected_ploams_.push_back(message.window_words());
       }
       if (keep_predictions) predictions.push_back(std::move(prediction));
     }
+    feed_stream(false);
     compare_ploams();
   }
 
-  // The stage's scoreboard holds a packet until its frame is predicted, so
-  // beats go to it at once, with their port cycle.
+  // A packet waits here until the frame it came in is predicted, as an
+  // XGTC frame of minimum XGEM frames leaves more packets than the
+  // scoreboard holds. Beats keep their port cycle for the stage's checks.
   void take_beat(const XgemStreamBeat& beat) {
-    stream.beat(beat.data, beat.keep, beat.last, decode_user(beat.user), beat.cycle);
     packet_.push_back(beat);
     if (!beat.last) return;
     cover_packet(packet_);
     if (on_packet) on_packet(packet_);
+    packets_.push_back(std::move(packet_));
     packet_.clear();
+    feed_stream(false);
+  }
+
+  // packets go to the scoreboard once their frame is predicted, and all of
+  // them at the end
+  void feed_stream(bool all) {
+    while (!packets_.empty()) {
+      const uint64_t sfc = decode_user(packets_.front().front().user).sfc;
+      if (!all && predicted_sfcs_.count(sfc) == 0) break;
+      for (const XgemStreamBeat& beat : packets_.front()) {
+        stream.beat(beat.data, beat.keep, beat.last, decode_user(beat.user), beat.cycle);
+      }
+      packets_.pop_front();
+    }
   }
 
   // the contents of a slot once the commits written have reached it
@@ -857,6 +878,8 @@ class OnuBench {
   FramePrediction head_;
   size_t head_emitted_ = 0;
   std::vector<XgemStreamBeat> packet_;
+  std::deque<std::vector<XgemStreamBeat>> packets_;
+  std::set<uint64_t> predicted_sfcs_;
   struct PendingKey {
     unsigned slot;
     KeySlot contents;

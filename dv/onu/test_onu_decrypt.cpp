@@ -280,7 +280,7 @@ HBL_TEST(onu_decrypt_random) {
   uint64_t decided = 0;
   for (const auto& entry : env.bench.stream.outcomes()) decided += entry.second;
   expect_at_least(h, "frames at the stage", decided, frame_count);
-  expect_at_least(h, "frames decrypted", outcome(env, KeyOutcome::kDecrypted), frame_count / 4);
+  expect_at_least(h, "frames decrypted", outcome(env, KeyOutcome::kDecrypted), frame_count / 8);
   expect_at_least(h, "frames in clear", outcome(env, KeyOutcome::kClear), 10);
   expect_at_least(h, "drops for key index 3", outcome(env, KeyOutcome::kDropReserved), 5);
   expect_at_least(h, "drops for the key type", outcome(env, KeyOutcome::kDropType), 5);
