@@ -35,6 +35,17 @@ export TEST_LIST PYTHON VERILATOR SIM_TAG SIM_RUN TEST_TIMEOUT
 export PYTHONDONTWRITEBYTECODE := 1
 export HARNESS_ROOT := $(abspath $(OUT)/top)
 
+# Generated test inputs are kept for the runs of one goal (see dv/run_test.sh)
+# and removed as the first make starts, so none is taken from an earlier goal.
+# A make called from a recipe, such as the coverage run's, shares them.
+ifeq ($(MAKELEVEL),0)
+VECTOR_CACHE := $(abspath $(OUT))/vectors
+ifeq ($(dry_run),)
+$(shell rm -rf $(VECTOR_CACHE))
+endif
+endif
+export VECTOR_CACHE
+
 # results: every check writes one record, PASS or FAIL, and never stops make
 
 # the subsystem top with the framing sublayer, at the same configurations,

@@ -2,8 +2,9 @@
 # usage: dv/run_test.sh --ids LIST SIM_TAG [SIM_LIST]
 #        dv/run_test.sh --harness LIST SIM_TAG
 #        dv/run_test.sh OUTDIR NAME.RUNNER
-# reads TEST_LIST, PYTHON, VERILATOR, SIM_TAG, SIM_RUN, TEST_TIMEOUT and
-# HARNESS_ROOT, and for coverage runs VERILATOR_EXTRA and COVERAGE_DIR
+# reads TEST_LIST, PYTHON, VERILATOR, SIM_TAG, SIM_RUN, TEST_TIMEOUT,
+# HARNESS_ROOT and VECTOR_CACHE, and for coverage runs VERILATOR_EXTRA and
+# COVERAGE_DIR
 
 # The record OUTDIR/NAME.RUNNER.result is one line starting with PASS or FAIL.
 # The script exits 0 once it is written, so the other tests still run.
@@ -18,6 +19,7 @@ timeout_default=${TEST_TIMEOUT:-300}
 harness_root=${HARNESS_ROOT:-$PWD/build/top}
 read -r -a verilator_extra <<< "${VERILATOR_EXTRA:-}"
 coverage_dir=${COVERAGE_DIR:-}
+vector_cache=${VECTOR_CACHE:-}
 
 # test ids: one per script, and per testbench or harness test one for
 # Verilator and one for the simulator. With SIM_LIST the simulator runs every
@@ -77,6 +79,7 @@ result=$out/$id.result
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+vector_cache=${vector_cache:-$out/vectors}
 [[ ${3:-} == --body ]] || rm -f "$result" "$out/$id.bins"
 
 # A failure of a test listed in the known-failure list is recorded as KNOWN
@@ -120,6 +123,28 @@ for field in "${fields[@]}"; do
   esac
 done
 
+# vectors GENERATOR SEED: the folder of the generated input, made once per
+# generator sources and seed in the folder VECTOR_CACHE and read by every run
+# that names them. The runs of one testbench in both runners and at several
+# builds then share one generation. A failed generation leaves no folder, so
+# the next run tries again and fails in the same way.
+vectors() {
+  local key folder
+  key=$(cat "$(dirname "$1")"/*.py | sha256sum | cut -c1-16)
+  folder=$vector_cache/$(basename "$(dirname "$1")")_${key}_seed$2
+  mkdir -p "$vector_cache"
+  (
+    flock 9
+    if [[ ! -d $folder ]]; then
+      rm -rf "$folder.new"
+      "$python" "$1" "$folder.new" "$2" >&2 && mv "$folder.new" "$folder"
+    fi
+  ) 9> "$folder.lock"
+  [[ -d $folder ]] || return 1
+  echo "vectors: $folder" >&2
+  echo "$folder"
+}
+
 body() {
   set -e
 
@@ -128,8 +153,7 @@ body() {
       local dir=${words[0]} top=${words[1]}
       [[ -f $dir/files.f ]] || { echo "FAIL missing $dir/files.f"; return 2; }
       if [[ -n $generator ]]; then
-        "$python" "$generator" "$work/vectors" "$seed"
-        plusargs+=("+vectors=$work/vectors")
+        plusargs+=("+vectors=$(vectors "$generator" "$seed")")
       fi
       if [[ $runner == verilator ]]; then
         # A testbench is built for one run, so its model is compiled as one
