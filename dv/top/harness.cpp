@@ -493,6 +493,14 @@ Harness::~Harness() {
 uint64_t Harness::seed() const { return core_->seed; }
 int Harness::width() const { return HBL_W; }
 bool Harness::xgspon() const { return HBL_XGS != 0; }
+
+// defined here, so that the sources that do not name the build's limits
+// compile the same in every build and the compiler cache shares them
+unsigned Harness::max_grants() const { return HBL_MAX_GRANTS; }
+unsigned Harness::max_eqd_frames() const { return HBL_MAX_EQD_FRAMES; }
+unsigned Harness::profiles() const { return HBL_PROFILES; }
+unsigned Harness::max_psync_dist() const { return HBL_MAX_PSYNC_DIST; }
+
 std::string Harness::test_name() const { return core_->test; }
 
 void Harness::run_line_cycles(uint64_t n) {

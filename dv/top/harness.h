@@ -124,10 +124,10 @@ class Harness {
   uint64_t seed() const;
   int width() const;  // 32 or 64
   bool xgspon() const;
-  unsigned max_grants() const { return HBL_MAX_GRANTS; }
-  unsigned max_eqd_frames() const { return HBL_MAX_EQD_FRAMES; }
-  unsigned profiles() const { return HBL_PROFILES; }
-  unsigned max_psync_dist() const { return HBL_MAX_PSYNC_DIST; }
+  unsigned max_grants() const;
+  unsigned max_eqd_frames() const;
+  unsigned profiles() const;
+  unsigned max_psync_dist() const;
   std::string test_name() const;
 
   // downstream stimulus, called once per line cycle before the rising edge
