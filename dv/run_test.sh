@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/run_test.sh --ids LIST SIM_TAG [SIM_LIST]
 #        dv/run_test.sh --harness LIST SIM_TAG
+#        dv/run_test.sh --vectors GENERATOR SEED
 #        dv/run_test.sh OUTDIR NAME.RUNNER
 # reads TEST_LIST, PYTHON, VERILATOR, SIM_TAG, SIM_RUN, TEST_TIMEOUT,
 # HARNESS_ROOT and VECTOR_CACHE, and for coverage runs VERILATOR_EXTRA and
@@ -20,6 +21,35 @@ harness_root=${HARNESS_ROOT:-$PWD/build/top}
 read -r -a verilator_extra <<< "${VERILATOR_EXTRA:-}"
 coverage_dir=${COVERAGE_DIR:-}
 vector_cache=${VECTOR_CACHE:-}
+
+# vectors GENERATOR SEED: the folder of the generated input, made once per
+# generator sources and seed in the folder VECTOR_CACHE and read by every run
+# that names them. The runs of one testbench in both runners and at several
+# builds then share one generation. A failed generation leaves no folder, so
+# the next run tries again and fails in the same way.
+vectors() {
+  local key folder
+  key=$(cat "$(dirname "$1")"/*.py | sha256sum | cut -c1-16)
+  folder=$vector_cache/$(basename "$(dirname "$1")")_${key}_seed$2
+  mkdir -p "$vector_cache"
+  (
+    flock 9
+    if [[ ! -d $folder ]]; then
+      rm -rf "$folder.new"
+      "$python" "$1" "$folder.new" "$2" >&2 && mv "$folder.new" "$folder"
+    fi
+  ) 9> "$folder.lock"
+  [[ -d $folder ]] || return 1
+  echo "vectors: $folder" >&2
+  echo "$folder"
+}
+
+# the folder of a generated input, made if missing
+if [[ ${1:-} == --vectors ]]; then
+  vector_cache=${vector_cache:-$PWD/build/vectors}
+  vectors "$2" "$3"
+  exit
+fi
 
 # test ids: one per script, and per testbench or harness test one for
 # Verilator and one for the simulator. With SIM_LIST the simulator runs every
@@ -122,28 +152,6 @@ for field in "${fields[@]}"; do
     *) words+=("$field") ;;
   esac
 done
-
-# vectors GENERATOR SEED: the folder of the generated input, made once per
-# generator sources and seed in the folder VECTOR_CACHE and read by every run
-# that names them. The runs of one testbench in both runners and at several
-# builds then share one generation. A failed generation leaves no folder, so
-# the next run tries again and fails in the same way.
-vectors() {
-  local key folder
-  key=$(cat "$(dirname "$1")"/*.py | sha256sum | cut -c1-16)
-  folder=$vector_cache/$(basename "$(dirname "$1")")_${key}_seed$2
-  mkdir -p "$vector_cache"
-  (
-    flock 9
-    if [[ ! -d $folder ]]; then
-      rm -rf "$folder.new"
-      "$python" "$1" "$folder.new" "$2" >&2 && mv "$folder.new" "$folder"
-    fi
-  ) 9> "$folder.lock"
-  [[ -d $folder ]] || return 1
-  echo "vectors: $folder" >&2
-  echo "$folder"
-}
 
 body() {
   set -e

@@ -167,9 +167,9 @@ reuse_baseline() {
   return 1
 }
 
-# A generated input depends on its generator and seed alone, so it is made
-# once per test and sources, and the copy's test list names it in place of
-# the generator.
+# A generated input depends on its generator and seed alone, so the copy's
+# test list names the folder of the test runs' input in place of the
+# generator, made here if those runs have not made it.
 read -r -a entry < <(awk -v n="$test" '$1 == n && !/^[[:space:]]*#/' "$tree/dv/tests.list")
 generator=
 seed=1
@@ -180,16 +180,9 @@ for field in "${entry[@]:2}"; do
   esac
 done
 if [[ -n $generator ]]; then
-  vectors=$baseline/$test.vectors
-  (
-    flock 9
-    if [[ ! -f $vectors.done ]]; then
-      rm -rf "$vectors"
-      (cd "$tree" && "${PYTHON:-python3}" "$generator" "$vectors" "$seed") > "$vectors.log" 2>&1 &&
-        touch "$vectors.done"
-    fi
-  ) 9> "$vectors.lock"
-  [[ -f $vectors.done ]] || record error "$test (input generator failed, see $vectors.log)"
+  vectors=$(cd "$tree" && VECTOR_CACHE=${VECTOR_CACHE:-$out/vectors} \
+    bash dv/run_test.sh --vectors "$generator" "$seed" 2> "$root/vectors.log") ||
+    record error "$test (input generator failed, see $root/vectors.log)"
   awk -v n="$test" -v generated="gen=$generator" -v named="+vectors=$vectors" '
     $1 == n && !/^[[:space:]]*#/ { for (i = 3; i <= NF; i++) if ($i == generated) $i = named }
     { print }
