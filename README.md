@@ -506,6 +506,21 @@ Link-time optimization of the generated model with the Verilator runtime
 made the runs 9 % faster but each harness build 23 s to 37 s longer, more
 than it saved over the twelve builds, so it is not used.
 
+A testbench's generated input is made once per goal for each generator
+and seed, in `build/vectors`, and every run that names them reads it there,
+in both runners and in the planted faults' copies. The generators are
+deterministic for a given seed, and each run of the `xgem_rx` testbench
+used to spend about 20 s writing the same input for all four builds. The
+Verilator runtime of the harness builds is compiled at -O3
+(`RUNTIME_OPT`), because every assertion queries it for its control state
+twice a cycle, and a PHY run then takes 4.5 % less time. Compiling the
+generated model at -O1 instead would save about 16 s of each build but
+made the runs 16 % slower, and at -O3 the runs were no faster. The
+harness's accessors of the build limits are defined in `harness.cpp`, so
+all but five of the harness's own sources compile the same in a
+parameter-range build as in the shipped build of its top, and the compiler
+cache gives them.
+
 ## Known issues
 
 - Release 1.1 is not closed yet. On its RTL `make synth`, `make pnr` and
