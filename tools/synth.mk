@@ -62,11 +62,14 @@ SYNTH_ONU_UNITS := \
 	ploam_rx_high:u_onu.u_xgtc.u_ploam_rx.u_high_units \
 	xgem_rx:u_onu.u_xgtc.u_xgem_rx \
 	xgem_delineate:u_onu.u_xgtc.u_xgem_rx.u_delineate \
+	xgem_decrypt:u_onu.u_xgtc.u_xgem_decrypt \
+	aes128:u_onu.u_xgtc.u_xgem_decrypt.u_aes \
 	xgtc_regs_apb:u_onu.u_xgtc.u_regs.u_apb \
 	xgtc_regs_port:u_onu.u_xgtc.u_regs.u_line.u_port \
 	xgtc_regs_irq:u_onu.u_xgtc.u_regs.u_line.u_irq \
 	xgtc_regs_line:u_onu.u_xgtc.u_regs.u_line \
 	xgtc_tables:u_onu.u_xgtc.u_regs.u_line.u_tables \
+	xgtc_keys:u_onu.u_xgtc.u_regs.u_line.u_keys \
 	xgtc_counters:u_onu.u_xgtc.u_regs.u_line.u_counters \
 	bwmap:u_onu.u_xgtc.u_bwmap \
 	bwmap_queue:u_onu.u_xgtc.u_bwmap.u_queue \
