@@ -77,7 +77,7 @@ module fv_xgem_decrypt #(
     return mask;
   endfunction
 
-  // the frame at the input, decided from the memo's rules
+  // the frame at the input and its outcome
 
   logic open_q;
   logic first;
