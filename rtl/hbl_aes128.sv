@@ -43,10 +43,14 @@ module hbl_aes128 #(
   key_t key_q[ROUNDS];
   logic [ROUNDS:0] valid_q;
 
-  // initial AddRoundKey
+  // The first stage loads only a launched block. Every later stage is a
+  // function of the one before it, so the whole pipeline then holds still
+  // between launches.
   always_ff @(posedge clk) begin
-    state_q[0] <= in_block ^ in_key;
-    key_q[0]   <= in_key;
+    if (in_valid) begin
+      state_q[0] <= in_block ^ in_key;
+      key_q[0]   <= in_key;
+    end
   end
 
   // rounds, each beside the key expansion step that makes its key
