@@ -44,11 +44,12 @@ pnr_route_report_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(
 	$(pnr_flow_variables) RUN_SCRIPT=$(abspath tools/pnr/route_report.tcl) \
 	RUN_LOG_NAME_STEM=pnr_route_report run
 
-# the reference is the build's RTL with the macro as a library cell
+# the reference is the build's RTL with the macro as a library cell, written
+# to the build's eq folder or to the folder given as $(2)
 pnr_ref_command = gatesyn ref --top $(call pnr_top,$(1)) \
 	-GBUILD=$(call build_index,$(patsubst onu_%,%,$(1))) \
-	--lib $(lastword $(SYNTH_LIBS)) -o $(PNR_OUT)/$(1)/eq/in/ref.v \
-	--findings $(PNR_OUT)/$(1)/eq/in/ref.found \
+	--lib $(lastword $(SYNTH_LIBS)) -o $(or $(2),$(PNR_OUT)/$(1)/eq)/in/ref.v \
+	--findings $(or $(2),$(PNR_OUT)/$(1)/eq)/in/ref.found \
 	-F $(call synth_pick,$(1),$(SYNTH_ONU_RTL_LIST),$(SYNTH_RTL_LIST)) \
 	$(call synth_pick,$(1),$(SYNTH_ONU_WRAPPER),$(SYNTH_WRAPPER))
 
@@ -145,6 +146,43 @@ $(PNR_OUT)/%.result: FORCE
 	        /slack \(VIOLATED\)/ { print start " -> " end " slack " $$1; exit }' $$paths)"; \
 	    fi; \
 	  done; } > $@
+
+# The same equivalence check on the synthesized netlist, without the layout,
+# as $(PNR_EQ_SYNTH_OUT)/BUILD.result. Synthesis runs with the stages, as
+# make pnr runs it, into the build's own folder.
+PNR_EQ_SYNTH_BUILDS ?= onu_xgpon_w32
+PNR_EQ_SYNTH_OUT ?= $(PNR_OUT)/eq_synth
+PNR_EQ_SYNTH_RESULTS := $(foreach b,$(PNR_EQ_SYNTH_BUILDS),$(PNR_EQ_SYNTH_OUT)/$(b).result)
+
+.PHONY: pnr-eq-synth
+.NOTPARALLEL: pnr-eq-synth
+
+pnr-eq-synth: $(PNR_EQ_SYNTH_RESULTS)
+	$(call summary,$^)
+
+$(PNR_EQ_SYNTH_OUT)/%.result: FORCE
+	@rm -rf $(PNR_EQ_SYNTH_OUT)/$* && mkdir -p $(PNR_EQ_SYNTH_OUT)/$*/synth $(PNR_EQ_SYNTH_OUT)/$*/eq/in
+	@start=$$(date +%s); failures=; equivalence="not run"; eq_seconds=0; \
+	if ! $(call synth_command,$*,$(PNR_EQ_SYNTH_OUT)/$*/synth,-stages $(PNR_EQ_SYNTH_OUT)/$*/synth/stages) \
+	     > $(PNR_EQ_SYNTH_OUT)/$*/synth.log 2>&1; then failures="$$failures synthesis"; fi; \
+	synth_seconds=$$(( $$(date +%s) - start )); \
+	if [ -z "$$failures" ]; then \
+	  eq_start=$$(date +%s); \
+	  cp $(PNR_EQ_SYNTH_OUT)/$*/synth/synth.v $(PNR_EQ_SYNTH_OUT)/$*/eq/in/net.v; \
+	  cp -r $(PNR_EQ_SYNTH_OUT)/$*/synth/stages $(PNR_EQ_SYNTH_OUT)/$*/eq/in/stages; \
+	  printf '%b\n' "$(subst $(pnr_newline),\n,$(call pnr_eq_job,$*))" > $(PNR_EQ_SYNTH_OUT)/$*/eq/job.yaml; \
+	  if $(call pnr_ref_command,$*,$(PNR_EQ_SYNTH_OUT)/$*/eq) > $(PNR_EQ_SYNTH_OUT)/$*/ref.log 2>&1 \
+	     && (cd $(PNR_EQ_SYNTH_OUT)/$*/eq && eqcheck --config job.yaml) > $(PNR_EQ_SYNTH_OUT)/$*/eq.log 2>&1; then \
+	    equivalence=equivalent; \
+	  else equivalence="$$(grep -o 'Verdict: [A-Z-]* (exit [0-9]*)' $(PNR_EQ_SYNTH_OUT)/$*/eq.log || echo 'no verdict')"; fi; \
+	  eq_seconds=$$(( $$(date +%s) - eq_start )); \
+	fi; \
+	[ "$$equivalence" = equivalent ] || failures="$$failures equivalence"; \
+	if [ -z "$$failures" ]; then verdict=PASS; else verdict=FAIL; fi; \
+	{ echo "$$verdict pnr-eq-synth $* (see $(PNR_EQ_SYNTH_OUT)/$*)"; \
+	  echo "  equivalence $$equivalence"; \
+	  echo "  seconds $$(( $$(date +%s) - start )) synthesis $$synth_seconds equivalence $$eq_seconds"; \
+	  for failure in $$failures; do echo "  failure $$failure"; done; } > $@
 
 # Each build's netlist in Poppy: from unknown state through reset with the
 # kit's cell models and no timing, then one top-level harness test with the
