@@ -380,13 +380,19 @@ module hbl_xgtc_bwmap #(
   // A list holds one row at least, so this FIFO never holds more entries
   // than the queue. Its head reaches the output no later than the first row
   // of its list does.
+  // The depth is rounded up to a power of two so that every read address
+  // lies inside the flop array. A read past the end is undefined in the RTL,
+  // which left the equivalence check of the netlist without an answer.
+  localparam int unsigned PAIR_DEPTH = 2 ** $clog2(QUEUE_DEPTH);
+  localparam int unsigned PAIR_COUNT_BITS = $clog2(PAIR_DEPTH + 1);
+
   logic pair_head;
   logic pair_head_valid;
   logic unused_pairs_full;
-  logic [QUEUE_COUNT_BITS-1:0] unused_pairs_count;
+  logic [PAIR_COUNT_BITS-1:0] unused_pairs_count;
 
   hbl_xgtc_bwmap_fifo #(
-      .DEPTH(QUEUE_DEPTH),
+      .DEPTH(PAIR_DEPTH),
       .WIDTH(1)
   ) u_pairs (
       .clk       (clk),
@@ -497,6 +503,10 @@ module hbl_xgtc_bwmap #(
   ap_pairs_room :
   assert property (@(posedge clk) disable iff (!rst_n) accept_burst |-> !unused_pairs_full)
   else $error("pair bit written to a full FIFO");
+
+  ap_pairs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(unused_pairs_count) <= 32'(alloc_count))
+  else $error("more pair bits held than allocations in the queue");
 
   ap_one_match_kind :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({joins, opens, orphan}))
