@@ -5,7 +5,7 @@ Expected values come from the C++ transaction-level model in ``dv/model/``,
 written from ``doc/interface.rst``, or from an independent implementation
 (reedsolo for the RS code, galois for BCH(63,51), NumPy for the keystream and
 the Python package cryptography for AES-128).
-The model itself is checked against those three by ``model_checks``, whose
+The model itself is checked against all four by ``model_checks``, whose
 self-test also checks that the SerDes model's line reset returns it to the
 word boundary of no slip. The
 top-level tests drive ``hbl_onu_phy`` through the C++ harness in ``dv/top/``,
@@ -660,24 +660,30 @@ which the commit reaches them. It reads no other internal signal.
    * - Test
      - Stimulus
    * - ``onu_decrypt_line_rate_*``
-     - back-to-back XGEM frames of the smallest payloads, all of enabled
-       ports and all encrypted, none lost; the latency of every payload
-       word from the receiver's input to the port measured against 22
-       cycles, 12 more than without decryption
+     - back-to-back encrypted XGEM frames of 0 to 4 payload bytes, with a
+       few of 16 and 17, on the ports of all four slots over whole XGTC
+       frames, none lost. A key is committed again and again until one
+       commit falls in the cycle of a first beat at the stage and another
+       in the cycle before one, and the key each frame took must pin the
+       stage's latency at 12 cycles. The latency of 22 cycles from the
+       receiver's input to the port is not measured.
    * - ``onu_decrypt_long_*``
      - encrypted frames of PLI up to 16,383, and XGEM headers in the last
        full 16-byte blocks of the payload, where IFC is at its largest
    * - ``onu_decrypt_random_*``
      - 200 random frames that mix key indices 0 to 3, key types (none,
        unicast, broadcast, reserved and the OR of two entries) and ports,
-       with SFC values that have bit 50 set and that cross the wraparound;
-       the run at XGS-PON, W = 64, writes the dump that
-       ``decrypt_cryptography`` checks
+       with one slot not valid, errored frames, and SFC values that have
+       bit 50 set and that cross the wraparound. The run at XGS-PON,
+       W = 64, writes the dump that ``decrypted_cryptography`` checks.
    * - ``onu_decrypt_keys_*``
-     - commits and clears of every slot while frames that use it are in
-       flight, each started frame finished with the key it took, and a
-       commit applied in the cycle of a frame's first beat, which must use
-       the slot's old contents
+     - a new key for slot 0 while a long frame on it runs, slot 3 cleared
+       while one of its frames runs and then committed again, and slot 1
+       committed from the cleared staging register (a valid key of 0). Each
+       frame in flight at the first two changes must finish with the key
+       it took. Commits at varied times then continue until one is applied
+       in the cycle of a frame's first beat, which must use the slot's old
+       contents, and another in the cycle before one.
    * - ``onu_decrypt_drops_*``
      - every drop cause (key index 3, key type none, key type reserved and
        the OR of a unicast and a broadcast entry, a slot not valid) among
@@ -685,14 +691,16 @@ which the commit reaches them. It reads no other internal signal.
        the frames seen at the port, so a dropped frame counts only as its
        drop (AD-1), and XGEM_KEY_DROP raised and cleared
    * - ``onu_decrypt_pli_*``
-     - encrypted frames of every PLI modulo 16, truncated frames, among
-       them some whose last beat keeps no byte, and PLI-0 frames, with every
-       byte that TKEEP does not keep zero (AD-2)
+     - encrypted frames of every PLI modulo 16 and of PLI 0, and a loss of
+       signal in the payload of a long encrypted frame, which ends it
+       truncated, with every byte that TKEEP does not keep zero (AD-2)
    * - ``onu_decrypt_resets_*``
-     - a line reset and an APB reset alone in mid-traffic of encrypted
-       frames, and an access in the first cycle after each; the line reset
-       clears the key slots (``KEY_STATUS`` 0), and the APB reset keeps them
-       and the traffic
+     - an APB reset alone in the payload of encrypted traffic, and a line
+       reset alone in an XGTC frame with no XGEM frame between encrypted
+       traffic, each followed by an access in the first cycle after it. The
+       APB reset must keep the slots, ``KEY_STATUS`` and the traffic. The
+       line reset must clear the slots (``KEY_STATUS`` 0), so that frames
+       are dropped as slot not valid until the keys are committed again.
 
 The AES-128 core and the counter mode are also checked apart from the
 model.
@@ -710,11 +718,12 @@ model.
        every cycle, back to back and with gaps, each output 11 cycles after
        its input and equal to the Python package cryptography's
    * - independent check
-     - ``decrypt_cryptography``
+     - ``decrypted_cryptography``
      - the Python package cryptography decrypts the model's ciphertexts of
-       ``onu_decrypt_random_xgspon_w64``, forming each counter block itself
-       from the SFC and ``hdr_word``, and the result must equal the payload
-       that ``hbl_onu`` delivered
+       ``onu_decrypt_random_xgspon_w64``, forming the initial counter block
+       itself from the SFC and ``hdr_word`` and the later ones in its own
+       counter mode, and the result must equal the payload that
+       ``hbl_onu`` delivered
 
 .. list-table::
    :header-rows: 1
@@ -723,18 +732,26 @@ model.
      - Test
    * - frames of each key index 0 to 3 on ports of each key type, with
        every slot used
-     - ``onu_decrypt_random_*``, ``onu_decrypt_keys_*``
+     - ``onu_decrypt_random_*``, ``onu_decrypt_keys_*``,
+       ``onu_decrypt_line_rate_*``
    * - each drop cause
      - ``onu_decrypt_drops_*``, ``onu_decrypt_random_*``
    * - a commit applied in the cycle of a frame's first beat
-     - ``onu_decrypt_keys_*``
+     - ``onu_decrypt_keys_*``, ``onu_decrypt_line_rate_*``
    * - block starts at each width, at every beat that begins a 16-byte
        block, with a full and a partly kept beat
      - ``onu_decrypt_pli_*``, ``onu_decrypt_long_*``
+   * - a beat of a decrypted frame that keeps no byte
+     - ``onu_decrypt_pli_*`` (PLI-0 frames)
 
-``make formal`` proves, to a depth of DEPTH cycles, that each keystream block
-that the stage launches meets exactly the beats of its 16-byte block of the
-payload.
+``make formal`` proves that each keystream block that the stage launches
+meets exactly the beats of its 16-byte block of the payload, by k-induction
+of depth 24 in two tasks: ``w32`` at the parameter-range minimum (XG-PON,
+W = 32) and ``w64`` at XGS-PON, W = 64. In the proof the cipher is
+replaced by a stand-in of the core's latency that returns the counter block
+XORed with the key. The tasks ``bmc_w32`` and ``bmc_w64`` check the same
+properties by bounded model checking to depth 24 and are not part of ``make
+formal``.
 
 Unit testbenches and proofs
 ---------------------------
@@ -804,9 +821,10 @@ specification. Every one runs in both PON modes. A ``xgtc_parse`` or
 at both widths, and the grant scheduler's ordering, queue room, bounded
 issue and start limits in the smallest build (four grants) and in the same
 build with one delay frame. In the framing sublayer it proves XGEM
-delineation at both alignments and widths, and the allocation lists of the
-bandwidth map and the framer, and checks the packet length to a depth of 15
-cycles. The same properties run as assertions in the simulator
+delineation at both alignments and widths, the allocation lists of the
+bandwidth map and the framer, and XGEM decryption at both widths. It checks
+the packet length to a depth of 15 cycles. The same properties run as
+assertions in the simulator
 (``dv/formal/README.rst``).
 
 The grant scheduler's counters and frame-time table also have small benches
@@ -1032,6 +1050,31 @@ named are those whose runs hit the harness bins, from the CI set for scope
        ABANDONED)
      - ``OnuBench`` and ``OnuUsEnv`` for each response on the link between
        ``hbl_xgtc`` and the PHY
+   * - framing sublayer: XGEM decryption, the key index and key type of
+       every frame at the stage, the slots used, each drop cause, a commit
+       in the cycle of a first beat, block starts with a full and a partly
+       kept beat, and a decrypted beat that keeps no byte
+     - ``xgtc.key_index_*_type_*`` (0 to 3; none, unicast, broadcast,
+       reserved), ``xgtc.decrypt_slot_*`` (0 to 3), ``xgtc.drop_key_*``
+       (reserved, invalid, type_none, type_reserved, type_or),
+       ``xgtc.key_commit_at_first_beat``, ``xgtc.block_start_w*_*`` (w32
+       and w64, full and partial), ``xgtc.decrypt_keep0_beat``, all
+       ``full``
+     - ``onu_decrypt_random_*`` (key index and type, slots, drops),
+       ``onu_decrypt_drops_*`` (drops), ``onu_decrypt_line_rate_*`` and
+       ``onu_decrypt_keys_*`` (slots, commit at a first beat),
+       ``onu_decrypt_pli_*`` and ``onu_decrypt_long_*`` (block starts),
+       ``onu_decrypt_pli_*`` (beat that keeps no byte)
+     - ``OnuBench`` for each frame that the model predicts (key index and
+       type, drops for the key type), from the port's counts at a line
+       reset and at the end (slots, drops for key index 3 and for a slot
+       not valid), and for each packet of key index 1 or 2 at the port
+       (block starts, beats that keep no byte), ``onu_decrypt_line_rate``
+       and ``onu_decrypt_keys`` once the stage's latency is pinned (commit
+       at a first beat)
+
+The tests named for the decryption bins are those whose stimulus is written
+to reach them. No record of ``make coverage`` with these bins is given yet.
 
 The strobe cycle of a bit is the line cycle of the four-cycle strobe period
 in which the bit would leave if the gearbox took one word a cycle, counted
