@@ -728,9 +728,11 @@ way, and the plan was changed for each case below.
        also in ``XGEM_ERRORED``.
      - ``frame_delivered`` and ``frame_errored`` are raised where a frame
        leaves the port, and a dropped frame raises only its drop event.
-     - ``onu_decrypt_drops_*`` (every drop cause among delivered and errored
-       frames, the counters snapshotted against the frames seen at the
-       port).
+     - ``onu_decrypt_drops_*`` at the four builds, ``xgpon_w32``,
+       ``xgpon_w64``, ``xgspon_w32`` and ``xgspon_w64`` (every drop cause
+       among delivered and errored frames, ``XGEM_DELIVERED`` and
+       ``XGEM_ERRORED`` snapshotted against the packets seen at the port),
+       and ``onu_decrypt_random_*`` (the counters against the model)
    * - AD-2
      - medium
      - The whole beat was XORed with the keystream, so the bytes that TKEEP
@@ -740,5 +742,8 @@ way, and the plan was changed for each case below.
        is that such bytes are zero.
      - Only the kept bytes are XORed, and no block is launched for a beat
        that keeps no byte.
-     - ``onu_decrypt_pli_*`` (every PLI modulo 16, truncated and PLI-0
-       frames, every byte outside TKEEP zero).
+     - ``onu_decrypt_pli_*`` at the four builds, ``xgpon_w32``,
+       ``xgpon_w64``, ``xgspon_w32`` and ``xgspon_w64`` (every PLI modulo
+       16, a truncated frame and PLI-0 frames, every byte outside TKEEP
+       zero), and ``make formal`` (the decryption tasks' ``a_data`` and
+       ``a_launch``)
