@@ -16,7 +16,8 @@ preamble, delimiter, RS(248,232) parity and scrambling. A time-of-day unit
 keeps the local time, drives a 1PPS output and timestamps the PSBd of a
 programmed superframe. In `hbl_onu` the framing sublayer parses the XGTC
 header, keeps this ONU's PLOAM messages for software, delivers the XGEM
-frames of enabled ports on an AXI4-Stream master, turns the bandwidth map
+frames of enabled ports on an AXI4-Stream master, decrypting the payload of
+encrypted frames with AES-128 in counter mode, turns the bandwidth map
 into the PHY's grants and builds the XGTC content of every issued burst
 from the SDU source. Each block has its own APB4 register file.
 
@@ -63,10 +64,10 @@ The subsystem `hbl_onu`:
 ```
             +------------------------------- hbl_xgtc ---------------------------------+
             |                                                                           |
- XGTC frame | +---------------+ payload +-------------------+                           |  m_xgem_*
- (W bits,   | | frame parser: |-------->| XGEM delineation, |------------------------------->
-  no ready) | | HLend, header,|         | Port-ID table     |                           |
- ---------->| | PLOAMd, errors|         +-------------------+                           |
+ XGTC frame | +---------------+ payload +-------------------+  +------------------+     |  m_xgem_*
+ (W bits,   | | frame parser: |-------->| XGEM delineation, |->| XGEM decryption, |--------->
+  no ready) | | HLend, header,|         | Port-ID table     |  | AES-128 CTR      |     |
+ ---------->| | PLOAMd, errors|         +-------------------+  +------------------+     |
      ^      | +---------------+                                                         |
      |      |    |         | PLOAMd     +--------------------+                          |
      |      |    |         +----------->| PLOAM receive FIFO |<--> registers <---------------> APB4
@@ -172,6 +173,18 @@ Framing sublayer features (`hbl_onu` only):
   wait for their burst's outcome in a FIFO as deep as the allocation queue
   (three register-file macros in the shipped builds), and the next
   allocation waits to close while that FIFO is full.
+- XGEM decryption with AES-128 in counter mode (FIPS PUB 197, ITU-T
+  G.987.3 clause 15, G.9807.1 clause C.15.4) of every frame sent with key
+  index 1 or 2, in a stage that takes a beat every cycle and adds 12 cycles
+  to the XGEM stream (22 in all). Four key slots hold the first and second
+  unicast and broadcast keys. Software loads them through staging
+  registers and a commit, and reads back only their valid bits. The key
+  index and the key type of the port's Port-ID entry select the slot, and a
+  frame keeps the key it took at its first beat. A frame with key index 3,
+  a key type of none or reserved, or a slot that is not valid is dropped
+  whole, counted by cause and raises an interrupt. Decrypted frames are
+  counted per slot, and the delivered and errored counters count the
+  packets that leave the port.
 
 The ports and registers are specified in `doc/interface.rst`, and
 `sw/hbl_onu_phy_regs.h` and `sw/hbl_xgtc_regs.h` give the register maps
@@ -446,6 +459,22 @@ GDS, in which each register-file macro, which has LEF and Liberty views
 only, is an empty cell. No sign-off DRC beyond the router's checks and no
 LVS are run, as the flow has none for this PDK.
 
+### XGEM decryption
+
+The decryption checks are described in the test plan's XGEM decryption
+section. Their results on the merged RTL are not recorded here yet.
+
+| Result | W = 32 | W = 64 | Measured by |
+|---|---|---|---|
+| decryption through `hbl_onu` at the four builds (line rate, long frames, a random mix of keys and ports, key changes, drops, every PLI modulo 16, resets), every beat, counter and interrupt as the model's | not measured yet | not measured yet | `make test ONLY='onu_decrypt_%'` |
+| AES-128 core against the FIPS PUB 197 known answers and the cryptography package, a new block and key every cycle, each out after 11 cycles | not measured yet | | `make test ONLY='aes128.%'` |
+| payloads delivered by `onu_decrypt_random_xgspon_w64` against the cryptography package's AES-128 counter mode | | not measured yet | `make test ONLY='decrypted_cryptography.%'` |
+| every keystream block launched meets exactly the beats of its 16-byte block, k-induction of depth 24 | not measured yet | not measured yet | `make formal` |
+
+**Not measured yet.** Synthesis and layout figures of `hbl_onu` with XGEM
+decryption have not been measured. The `hbl_onu` figures above are of
+commit d488ee0, which has no decryption stage.
+
 Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
 and `make coverage` can also be run on their own.
@@ -696,6 +725,32 @@ cache gives them.
   modes in `doc/interface.rst`), but the full text of those clauses was not
   at hand to check them. Only the 16-byte unit of StartTime and GrantSize
   in XGS-PON was compared, with a public XGS-PON simulation model.
+- The counter block of the j-th 16-byte block of an encrypted XGEM payload
+  is taken as the initial counter block plus j, the block read as one
+  128-bit number, so only the IFC field of its second 64-bit half changes.
+  This is the block's reading and was not confirmed from the text of
+  ITU-T G.987.3 clause 15 or G.9807.1 clause C.15.4. The other reading adds
+  j to the 64-bit half before it is repeated, so that both halves change.
+  The model, the RTL and the independent check (the cryptography
+  package's counter mode) all follow the block's reading, so none of them
+  would tell the two apart.
+- The other rules of XGEM decryption are also the block's reading of those
+  clauses and were not confirmed from their text. The initial counter block
+  is bits 49 to 0 of the SFC (bit 50 left out) followed by the 14-bit IFC
+  (`hdr_word` div 4), repeated twice. Byte 0 of a key, counter block or
+  keystream block is its most significant byte. Key index 0 marks a frame
+  in clear, 1 and 2 select the first and second key of the port's key type,
+  and 3 is reserved. Key type 3 acts as none, and a frame of key index 1 or
+  2 on a port of key type none is dropped rather than delivered as
+  received. The bitwise OR of the key types of several entries for one
+  Port-ID, which drops the encrypted frames of a port with both a unicast
+  and a broadcast entry, is the block's own rule.
+- The XGEM stream's latency of 22 cycles is not measured end to end.
+  `onu_decrypt_line_rate_*` pins the decryption stage's 12 cycles through
+  the key that each frame took around a commit. `onu_decrypt_pli_*` cuts one
+  encrypted frame by a loss of signal but does not aim at a truncated frame
+  whose last beat keeps no byte. The decryption cover points have scope
+  `full` and are counted only by `make coverage`.
 - The 8-byte XGEM alignment of XGS-PON is taken from the XGS-PON test
   vectors of a public implementation (the PON tests of intel-ipsec-mb), not
   from the recommendation's text.
