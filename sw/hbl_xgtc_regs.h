@@ -94,11 +94,11 @@
    with key slot s below HBL_XGTC_KEY_SLOTS, then the frames dropped for
    their key */
 
-#define HBL_XGTC_XGEM_DECRYPTED_OFFSET(s)   (0x500u + 4u * (s))
-#define HBL_XGTC_XGEM_DROP_KEY_RESERVED_OFFSET 0x510u
-#define HBL_XGTC_XGEM_DROP_KEY_INVALID_OFFSET 0x514u
-#define HBL_XGTC_XGEM_DROP_KEY_TYPE_OFFSET 0x518u
-#define HBL_XGTC_XGEM_DECRYPT_COUNTERS      7u
+#define HBL_XGTC_XGEM_DECRYPTED_OFFSET(s)         (0x500u + 4u * (s))
+#define HBL_XGTC_XGEM_DROP_KEY_RESERVED_OFFSET    0x510u
+#define HBL_XGTC_XGEM_DROP_KEY_INVALID_OFFSET     0x514u
+#define HBL_XGTC_XGEM_DROP_KEY_TYPE_OFFSET        0x518u
+#define HBL_XGTC_XGEM_DECRYPT_COUNTERS            7u
 
 /* reset values */
 
