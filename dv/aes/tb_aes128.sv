@@ -2,7 +2,7 @@ module tb_aes128;
 
   localparam int BLOCK_BITS = hbl_xgtc_pkg::AES_BLOCK_BITS;
   localparam int KEY_BITS = hbl_xgtc_pkg::AES_KEY_BITS;
-  localparam int LATENCY = hbl_xgtc_pkg::AES_LATENCY;
+  localparam int LATENCY = 11;
   localparam int VALID_BITS = 4;
   localparam int CYCLE_BITS = VALID_BITS + KEY_BITS + 2 * BLOCK_BITS;
   localparam int MAX_CYCLES = 32_768;
@@ -45,6 +45,10 @@ module tb_aes128;
 
   initial begin
     string dir;
+    if (hbl_xgtc_pkg::AES_LATENCY != LATENCY) begin
+      $fatal(1, "AES_LATENCY is %0d, the core must take %0d cycles", hbl_xgtc_pkg::AES_LATENCY,
+             LATENCY);
+    end
     if (!$value$plusargs("vectors=%s", dir)) begin
       $fatal(1, "no +vectors=DIR given");
     end
@@ -66,6 +70,8 @@ module tb_aes128;
   int launched;
   int checked;
   int flushed;
+  int resumed;
+  logic reset_before;
   logic [LATENCY-1:0] valid_history;
   logic [BLOCK_BITS-1:0] cipher_history[LATENCY];
 
@@ -141,8 +147,11 @@ module tb_aes128;
     if (flushed != LATENCY) begin
       $fatal(1, "the reset flushed %0d blocks, expected %0d", flushed, LATENCY);
     end
-    $display("aes128: %0d blocks checked over %0d cycles, %0d flushed by the reset", checked,
-             cycles, flushed);
+    if (resumed != 1) begin
+      $fatal(1, "%0d blocks launched in the first cycle after a reset, expected 1", resumed);
+    end
+    $display("aes128: %0d blocks checked over %0d cycles, %0d flushed by the reset, %0d %s",
+             checked, cycles, flushed, resumed, "launched in the first cycle after it");
     $display("PASS tb_aes128");
     $finish;
   end
@@ -159,7 +168,12 @@ module tb_aes128;
       end
       flushed += $countones(valid_history);
       valid_history = '0;
+      reset_before  = 1'b1;
     end else begin
+      if (reset_before && in_valid === 1'b1) begin
+        resumed++;
+      end
+      reset_before = 1'b0;
       if (out_valid !== valid_history[LATENCY-1]) begin
         $fatal(1, "cycle %0d: out_valid %b, expected %b", cycles, out_valid,
                valid_history[LATENCY-1]);
@@ -189,6 +203,8 @@ module tb_aes128;
     launched = 0;
     checked = 0;
     flushed = 0;
+    resumed = 0;
+    reset_before = 1'b0;
     valid_history = '0;
     forever begin
       @(posedge clk);
