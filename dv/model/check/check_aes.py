@@ -26,7 +26,7 @@ def payload(text):
 
 def main(path):
     failures = 0
-    checked = 0
+    kinds = {"X": 0, "C": 0}
     with open(path) as vectors:
         for number, line in enumerate(vectors, 1):
             fields = line.split()
@@ -45,11 +45,12 @@ def main(path):
             if len(sent) != len(plain) or ctr(bytes.fromhex(key_text), initial, sent) != plain:
                 print(f"line {number}: {fields[0]} vector of {len(plain)} bytes differs")
                 failures += 1
-            checked += 1
-    if checked == 0:
-        print("no vectors")
+            kinds[fields[0]] += 1
+    if not all(kinds.values()):
+        print(f"check_aes: {kinds['X']} XGEM and {kinds['C']} counter vectors, both kinds needed")
         return 1
-    print(f"check_aes: {checked} vectors, {failures} failures")
+    print(f"check_aes: {sum(kinds.values())} vectors ({kinds['X']} XGEM frames, "
+          f"{kinds['C']} counter blocks), {failures} failures")
     return 1 if failures else 0
 
 
