@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
 """Check the XGEM frames that hbl_onu decrypted against cryptography's AES-CTR.
 
-usage: check_decrypt.py DUMP
+usage: check_decrypt.py DUMP [FRAMES]
 
 Each line of the dump is one decrypted frame as delivered at the port: the
 SFC (hex), the header's word position hdr_word (decimal), the key (32 hex
 digits), the ciphertext of the payload and the payload delivered, in hex or
 "-" when empty. The initial counter block is formed here from the SFC and
 hdr_word, and cryptography's CTR mode adds one to it as a 128-bit number for
-every later block.
+every later block. FRAMES, when given, is the number of decrypted frames
+that the run counted at the port, and the dump must hold exactly that many.
 """
 
 import re
@@ -54,7 +55,7 @@ def parse(line):
     return sfc, hdr_word, bytes.fromhex(key), payload(cipher), payload(delivered)
 
 
-def main(path):
+def main(path, expected=None):
     try:
         with open(path) as dump:
             lines = dump.read().splitlines()
@@ -94,14 +95,16 @@ def main(path):
     if not lines:
         print(f"FAIL check_decrypt: no frames in {path}")
         return 1
+    if expected is not None and frames != expected:
+        report(f"{frames} frames in the dump, the run counted {expected} decrypted")
     if failures:
-        print(f"FAIL check_decrypt: {failures} of {len(lines)} lines failed")
+        print(f"FAIL check_decrypt: {failures} failures in {len(lines)} lines")
         return 1
     print(f"PASS check_decrypt {frames} frames, {total} bytes")
     return 0
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 2:
-        sys.exit("usage: check_decrypt.py DUMP")
-    sys.exit(main(sys.argv[1]))
+    if len(sys.argv) not in (2, 3) or (len(sys.argv) == 3 and not sys.argv[2].isdigit()):
+        sys.exit("usage: check_decrypt.py DUMP [FRAMES]")
+    sys.exit(main(sys.argv[1], int(sys.argv[2]) if len(sys.argv) == 3 else None))

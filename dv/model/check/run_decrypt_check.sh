@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Decrypts every frame that onu_decrypt_random delivers on the onu_xgspon_w64
 # build with cryptography's AES-CTR, from the run's frame dump, and compares
-# it with the payload delivered.
+# it with the payload delivered. The dump must hold as many frames as the
+# run's cover-point record counts decrypted at the port.
 set -euo pipefail
 
 out=${1:?usage: run_decrypt_check.sh OUTDIR}
@@ -17,6 +18,7 @@ build=onu_xgspon_w64
 binary="$root/${build}_verilator/Vtb_top"
 dump="$root/${build}_verilator/decrypt_frames.txt"
 record="$(dirname "$out")/$id.verilator.result"
+bins="$(dirname "$out")/$id.verilator.bins"
 
 # the run made here takes the seed and plusargs of the test's line in the list
 read -r -a line < <(awk -v n="$id" '$1 == n && !/^[[:space:]]*#/' "$list") || true
@@ -42,12 +44,18 @@ if [[ -s $dump && -f $record && $binary -ot $dump && $dump -ot $record ]] &&
   echo "reading the dump of the passing run in $record"
 else
   rm -f "$dump"
+  bins="$out/$id.bins"
+  rm -f "$bins"
   env -u MAKEFLAGS -u MAKELEVEL make -f dv/top/top.mk BUILD="$build" TEST="$test" \
-    SEED="$seed" SIM=verilator TOP_BUILD_ROOT="$root" PLUSARGS="${plusargs[*]}" run
+    SEED="$seed" SIM=verilator TOP_BUILD_ROOT="$root" PLUSARGS="${plusargs[*]}" \
+    COVERAGE_FILE="$out/$id.dat" run
 fi
 
 [ -s "$dump" ] || { echo "FAIL decrypted_cryptography: no dump at $dump"; exit 1; }
-if python3 "$here/check_decrypt.py" "$dump"; then
+[ -s "$bins" ] || { echo "FAIL decrypted_cryptography: no cover-point record at $bins"; exit 1; }
+frames=$(awk '$1 ~ /^xgtc\.decrypt_slot_[0-3]$/ { sum += $2 } END { print sum + 0 }' "$bins")
+echo "$frames frames decrypted at the port in $bins"
+if python3 "$here/check_decrypt.py" "$dump" "$frames"; then
   echo "PASS decrypted_cryptography"
 else
   echo "FAIL decrypted_cryptography"
