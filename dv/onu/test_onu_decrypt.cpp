@@ -83,10 +83,12 @@ void lock(DecryptEnv& env) {
 // key is committed again and again at varied times until one change falls
 // in the cycle of a first beat at the stage and another in the cycle before
 // one, which pins the stage's latency, as the key each frame took shows it,
-// to the specified 12 cycles.
+// to the specified 12 cycles. The decrypted packets go to
+// decrypt_line_rate_frames.txt for the independent check.
 HBL_TEST(onu_decrypt_line_rate) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 3));
   DecryptEnv env(h);
+  env.bench.stream.set_dump("decrypt_line_rate_frames.txt");
   const std::vector<uint32_t> ids = env.port_ids(4);
   env.configure({DecryptEnv::entry(ids[0], kKeyUnicast), DecryptEnv::entry(ids[1], kKeyUnicast),
                  DecryptEnv::entry(ids[2], kKeyBroadcast), DecryptEnv::entry(ids[3], kKeyBroadcast)});
@@ -148,9 +150,11 @@ HBL_TEST(onu_decrypt_line_rate) {
 // 16-byte blocks of the payload: a frame of 1 to 8 bytes whose header is
 // in the block of the highest IFC that carries payload, one of 9 to 16
 // bytes ending at the payload end, and a long frame whose last blocks are
-// those of the payload end.
+// those of the payload end. The decrypted packets go to
+// decrypt_long_frames.txt for the independent check.
 HBL_TEST(onu_decrypt_long) {
   DecryptEnv env(h);
+  env.bench.stream.set_dump("decrypt_long_frames.txt");
   const std::vector<uint32_t> ids = two_encrypted_ports(env);
   const bool xgspon = h.xgspon();
   const uint32_t end = payload_end_bytes(xgspon);
