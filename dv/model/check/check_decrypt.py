@@ -66,6 +66,8 @@ def main(path, expected=None):
     failures = 0
     frames = 0
     total = 0
+    largest_ifc = 0
+    longest = 0
 
     def report(text):
         nonlocal failures
@@ -84,6 +86,8 @@ def main(path, expected=None):
         clear = decryptor.update(cipher) + decryptor.finalize()
         frames += 1
         total += len(cipher)
+        largest_ifc = max(largest_ifc, hdr_word >> 2)
+        longest = max(longest, len(cipher))
         if len(delivered) != len(clear):
             report(f"line {number} (sfc {sfc:x}, hdr_word {hdr_word}): {len(delivered)} bytes "
                    f"delivered, {len(clear)} in the ciphertext")
@@ -100,7 +104,8 @@ def main(path, expected=None):
     if failures:
         print(f"FAIL check_decrypt: {failures} failures in {len(lines)} lines")
         return 1
-    print(f"PASS check_decrypt {frames} frames, {total} bytes")
+    print(f"PASS check_decrypt {frames} frames, {total} bytes, largest IFC {largest_ifc}, "
+          f"longest payload {longest} bytes")
     return 0
 
 
