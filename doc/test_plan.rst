@@ -674,8 +674,7 @@ which the commit reaches them. It reads no other internal signal.
      - 200 random frames that mix key indices 0 to 3, key types (none,
        unicast, broadcast, reserved and the OR of two entries) and ports,
        with one slot not valid, errored frames, and SFC values that have
-       bit 50 set and that cross the wraparound. The run at XGS-PON,
-       W = 64, writes the dump that ``decrypted_cryptography`` checks.
+       bit 50 set and that cross the wraparound
    * - ``onu_decrypt_keys_*``
      - a new key for slot 0 while a long frame on it runs, slot 3 cleared
        while one of its frames runs and then committed again, and slot 1
@@ -720,10 +719,13 @@ model.
    * - independent check
      - ``decrypted_cryptography``
      - the Python package cryptography decrypts the model's ciphertexts of
-       ``onu_decrypt_random_xgspon_w64``, forming the initial counter block
-       itself from the SFC and ``hdr_word`` and the later ones in its own
-       counter mode, and the result must equal the payload that
-       ``hbl_onu`` delivered
+       every frame delivered decrypted by ``onu_decrypt_random_xgspon_w64``,
+       ``onu_decrypt_long_xgspon_w64`` and
+       ``onu_decrypt_line_rate_xgpon_w32``, forming the initial counter
+       block itself from the SFC and ``hdr_word`` and the later ones in its
+       own counter mode, and the result must equal the payload that
+       ``hbl_onu`` delivered. Each run's dump must hold exactly the frames
+       that the run counted decrypted at the port.
 
 .. list-table::
    :header-rows: 1

@@ -468,7 +468,7 @@ section. Their results on the merged RTL are not recorded here yet.
 |---|---|---|---|
 | decryption through `hbl_onu` at the four builds (line rate, long frames, a random mix of keys and ports, key changes, drops, every PLI modulo 16, resets), every beat, counter and interrupt as the model's | not measured yet | not measured yet | `make test ONLY='onu_decrypt_%'` |
 | AES-128 core against the FIPS PUB 197 known answers and the cryptography package, a new block and key every cycle, each out after 11 cycles | not measured yet | | `make test ONLY='aes128.%'` |
-| payloads delivered by `onu_decrypt_random_xgspon_w64` against the cryptography package's AES-128 counter mode | | not measured yet | `make test ONLY='decrypted_cryptography.%'` |
+| payloads delivered by `onu_decrypt_random_xgspon_w64`, `onu_decrypt_long_xgspon_w64` and `onu_decrypt_line_rate_xgpon_w32` against the cryptography package's AES-128 counter mode | not measured yet | not measured yet | `make test ONLY='decrypted_cryptography.%'` |
 | every keystream block launched meets exactly the beats of its 16-byte block, k-induction of depth 24 | not measured yet | not measured yet | `make formal` |
 
 **Not measured yet.** Synthesis and layout figures of `hbl_onu` with XGEM
