@@ -48,9 +48,9 @@ check() {
 
   # The test list runs the test, and make starts this check after it. Its
   # dump is read where the record beside this one passed after the dump was
-  # written, and the dump is newer than the harness. Otherwise the test runs
-  # here.
-  if [[ -s $dump && -f $record && $binary -ot $dump && $dump -ot $record ]] &&
+  # written, the dump is newer than the harness and the cover-point record
+  # lies beside the result. Otherwise the test runs here.
+  if [[ -s $dump && -f $record && -s $bins && $binary -ot $dump && $dump -ot $record ]] &&
     grep -q '^PASS' "$record"; then
     echo "$id: reading the dump of the passing run in $record"
   else
