@@ -19,6 +19,13 @@ XgemSpec xgem_frame(Harness& h, uint32_t port_id, uint32_t size) {
   return xgem;
 }
 
+// StartTime of the first map unit at or after the word, which moves there
+uint32_t start_at(uint32_t unit, uint32_t& cursor) {
+  const uint32_t start = (cursor + unit - 1) / unit;
+  cursor = start * unit;
+  return start;
+}
+
 }  // namespace
 
 // Traffic both ways in a few frames, short enough for a netlist. Each frame
@@ -59,9 +66,10 @@ HBL_TEST(onu_gate_traffic) {
     inner_beat(beat);
   };
 
-  // Bursts stay in the first quarter of the frame, so that they fit whatever
-  // number of words a StartTime unit holds.
+  // Bursts are laid out in upstream words and start on the mode's unit,
+  // with grants of up to 120 words.
   const uint32_t frame_words = env.frame_words();
+  const uint32_t unit = map_unit_words(h.xgspon());
   bench.line.add_noise(uint64_t(h.width()) * 300 + h.random_below(64));
   bench.send_quiet();
   bench.send_quiet();
@@ -74,16 +82,17 @@ HBL_TEST(onu_gate_traffic) {
     for (unsigned b = 0; b < bursts; ++b) {
       const unsigned count = 1 + unsigned(h.random_below(2));
       const unsigned profile = unsigned(h.random_below(std::min(4u, h.profiles())));
+      const uint32_t start = start_at(unit, cursor);
       uint32_t words = 2;
       for (unsigned k = 0; k < count; ++k) {
         Allocation allocation;
         allocation.alloc_id = alloc_ids[h.random_below(2)];
-        allocation.start_time = k == 0 ? cursor : kStartTimeChain;
-        allocation.grant_size = 1 + uint32_t(h.random_below(120));
+        allocation.start_time = k == 0 ? start : kStartTimeChain;
+        allocation.grant_size = 1 + uint32_t(h.random_below(120 / unit));
         allocation.profile = profile;
         allocation.dbru = h.random_below(2) == 0;
         spec.bwmap.push_back(allocation);
-        words += allocation.grant_size;
+        words += unit * allocation.grant_size;
       }
       cursor += words + (words + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords + 60 +
                 uint32_t(h.random_below(200));
