@@ -1,22 +1,48 @@
 #include <algorithm>
+#include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
+#include "decrypt_env.h"
 #include "onu_us_env.h"
 
 namespace {
 
 using namespace onu;
 
-XgemSpec xgem_frame(Harness& h, uint32_t port_id, uint32_t size) {
+XgemSpec xgem_frame(Harness& h, uint32_t port_id, unsigned key_index, uint32_t size) {
   XgemSpec xgem;
   xgem.header.port_id = port_id;
-  xgem.header.key_index = unsigned(h.random_below(4));
+  xgem.header.key_index = key_index & 3;
   xgem.header.options = uint32_t(h.random_below(1u << 18));
   xgem.header.lf = h.random_below(2);
   xgem.sdu.resize(size);
   for (uint8_t& byte : xgem.sdu) byte = uint8_t(h.random());
   return xgem;
+}
+
+// Loads a random key into every slot of the OLT and the ONU before the line
+// starts. A netlist has no watcher of the slots, so when no change was seen
+// the model takes the keys from the current cycle once KEY_STATUS shows all
+// four valid. Returns whether the watcher saw the commits.
+bool load_keys(Harness& h, OnuBench& bench, OltKeys& olt) {
+  for (unsigned slot = 0; slot < kKeySlots; ++slot) {
+    const aes::Key key = random_key(h);
+    olt.set(slot, key);
+    bench.commit_key(slot, true, key);
+  }
+  h.run_line_cycles(64);
+  const uint32_t status = bench.read(xgtc_reg(kKeyStatusOffset));
+  if (status != (1u << kKeySlots) - 1) h.fail("onu_gate: KEY_STATUS reads " + hex(status) + " after four commits");
+  if (!bench.key_changes.empty()) {
+    bench.wait_keys();
+    return true;
+  }
+  for (unsigned slot = 0; slot < kKeySlots; ++slot) {
+    bench.key_slots.commit(h.line_cycle(), slot, true, olt.slots[slot].key);
+  }
+  return false;
 }
 
 // StartTime of the first map unit at or after the word, which moves there
@@ -29,11 +55,12 @@ uint32_t start_at(uint32_t unit, uint32_t& cursor) {
 }  // namespace
 
 // Traffic both ways in a few frames, short enough for a netlist. Each frame
-// carries XGEM frames of the enabled ports and of other ports beside a map
-// of one to three bursts of two T-CONTs. Every XGEM frame for the ONU must
-// reach the stream once and as the model predicts, every descriptor,
-// verdict, request, packet and burst bit must be the model's, and every SDU
-// of a sent burst must be rebuilt by the OLT receiver.
+// carries XGEM frames of the enabled ports, encrypted on each of the four
+// key slots and in clear, and of other ports, beside a map of one to three
+// bursts of two T-CONTs. Every XGEM frame for the ONU must reach the stream
+// once with the plaintext the OLT encrypted, as the model predicts, every
+// descriptor, verdict, request, packet and burst bit must be the model's,
+// and every SDU of a sent burst must be rebuilt by the OLT receiver.
 HBL_TEST(onu_gate_traffic) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 4));
   OnuBench bench(h, unsigned(h.random_below(unsigned(h.width()))));
@@ -49,7 +76,19 @@ HBL_TEST(onu_gate_traffic) {
   const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
   const std::vector<uint32_t> port_ids = distinct(h, 3, 0xFFFF);
   const std::vector<uint32_t> other_ports = distinct(h, 2, 0xFFFF, port_ids);
-  bench.configure(bench.random_config(onu_id, port_ids), 0);
+
+  // a unicast port (the OMCI one), a broadcast port and one with no key type
+  const unsigned key_types[] = {kKeyUnicast, kKeyBroadcast, kKeyNone};
+  OnuConfig wanted = bench.random_config(onu_id, port_ids);
+  OltKeys olt;
+  for (unsigned i = 0; i < port_ids.size(); ++i) {
+    for (PortEntry& entry : wanted.ports) {
+      if (entry.valid && entry.port_id == port_ids[i]) entry.key_type = key_types[i];
+    }
+    olt.port_key_type[port_ids[i]] = key_types[i];
+  }
+  bench.configure(wanted, 0);
+  const bool watched = load_keys(h, bench, olt);
   const std::vector<uint32_t> alloc_ids = distinct(h, 2, 1u << 14);
   for (unsigned t = 0; t < 2; ++t) env.set_alloc_entry(t, alloc_ids[t], false);
   std::vector<UsProfile> profiles;
@@ -59,11 +98,9 @@ HBL_TEST(onu_gate_traffic) {
   env.enable();
 
   // packets on the stream, whether or not the model has predicted them
-  uint64_t packets = 0;
-  const auto inner_beat = h.on_xgem_beat;
-  h.on_xgem_beat = [&packets, inner_beat](const XgemStreamBeat& beat) {
-    if (beat.last) ++packets;
-    inner_beat(beat);
+  std::vector<std::pair<XgemUser, std::vector<uint8_t>>> packets;
+  bench.on_packet = [&packets, &h](const std::vector<XgemStreamBeat>& packet) {
+    packets.emplace_back(decode_user(packet.back().user), packet_bytes(packet, h.width()));
   };
 
   // Bursts are laid out in upstream words and start on the mode's unit,
@@ -74,6 +111,8 @@ HBL_TEST(onu_gate_traffic) {
   bench.send_quiet();
   bench.send_quiet();
   uint64_t meant = 0;
+  uint64_t meant_encrypted = 0;
+  std::map<std::pair<uint64_t, uint32_t>, PlacedXgem> sent;
   size_t last_map = 0;
   for (unsigned f = 0; f < frame_count; ++f) {
     XgtcFrameSpec spec = bench.empty_spec();
@@ -98,19 +137,43 @@ HBL_TEST(onu_gate_traffic) {
                 uint32_t(h.random_below(200));
     }
 
-    // the ONU's frames from empty to long, and other ports' among them
-    const unsigned listed = 6 + unsigned(h.random_below(6));
-    for (unsigned k = 0; k < listed; ++k) {
-      const uint32_t size = k == 0 ? 0 : uint32_t(h.random_below(h.random_below(4) == 0 ? 2001 : 65));
-      if (h.random_below(5) == 0) {
-        spec.xgem.push_back(xgem_frame(h, other_ports[h.random_below(other_ports.size())], size));
-      } else {
-        spec.xgem.push_back(xgem_frame(h, port_ids[h.random_below(port_ids.size())], size));
-        ++meant;
+    // one frame on each key slot, a clear one of an encrypted port and one
+    // of the port with no key type, then a few random ones, from empty to
+    // long and shuffled. The empty one takes each slot in turn.
+    auto size = [&h](bool empty) {
+      return empty ? 0u : uint32_t(h.random_below(h.random_below(4) == 0 ? 2001 : 65));
+    };
+    for (unsigned slot = 0; slot < kKeySlots; ++slot) {
+      spec.xgem.push_back(xgem_frame(h, port_ids[slot / 2], 1 + slot % 2, size(slot == f % kKeySlots)));
+    }
+    spec.xgem.push_back(xgem_frame(h, port_ids[h.random_below(2)], 0, size(false)));
+    spec.xgem.push_back(xgem_frame(h, port_ids[2], 0, size(false)));
+    const unsigned extra = 1 + unsigned(h.random_below(5));
+    for (unsigned k = 0; k < extra; ++k) {
+      if (h.random_below(3) == 0) {
+        spec.xgem.push_back(xgem_frame(h, other_ports[h.random_below(other_ports.size())],
+                                       unsigned(h.random_below(4)), size(false)));
+        continue;
       }
+      const unsigned port = unsigned(h.random_below(port_ids.size()));
+      const unsigned index = key_types[port] == kKeyNone ? 0 : unsigned(h.random_below(3));
+      spec.xgem.push_back(xgem_frame(h, port_ids[port], index, size(false)));
+    }
+    for (size_t i = spec.xgem.size(); i > 1; --i) std::swap(spec.xgem[i - 1], spec.xgem[h.random_below(i)]);
+
+    spec.keys = &olt;
+    spec.sfc = bench.next_sfc & kFieldMask;
+    const XgtcFrame frame = build_frame(spec);
+    for (const PlacedXgem& placed : frame.xgem) {
+      if (placed.filler || std::find(port_ids.begin(), port_ids.end(), placed.header.port_id) == port_ids.end()) {
+        continue;
+      }
+      sent[{spec.sfc, placed.offset / 4}] = placed;
+      ++meant;
+      meant_encrypted += placed.encrypted;
     }
     last_map = bench.line.frames().size();
-    bench.send(build_frame(spec));
+    bench.send(frame);
   }
 
   env.start();
@@ -123,12 +186,47 @@ HBL_TEST(onu_gate_traffic) {
   env.report("onu_gate_traffic");
   bench.report("onu_gate_traffic");
 
-  if (packets != meant || bench.stream.frames_checked() != meant) {
-    h.fail("onu_gate: " + std::to_string(packets) + " XGEM frames on the stream, " +
+  if (packets.size() != meant || bench.stream.frames_checked() != meant) {
+    h.fail("onu_gate: " + std::to_string(packets.size()) + " XGEM frames on the stream, " +
            std::to_string(bench.stream.frames_checked()) + " checked against the model, " + std::to_string(meant) +
            " sent to the ONU's ports");
+  }
+
+  // payloads against the plaintext sent
+  uint64_t decrypted = 0;
+  unsigned faults = 0;
+  for (const auto& packet : packets) {
+    const auto found = sent.find({packet.first.sfc, packet.first.hdr_word});
+    if (found == sent.end()) {
+      if (faults++ < 5) h.fail("onu_gate: a packet of no frame sent: " + packet.first.describe());
+      continue;
+    }
+    if (packet.second != found->second.sdu) {
+      if (faults++ < 5) h.fail("onu_gate: the payload of " + packet.first.describe() + " is not the plaintext sent");
+      continue;
+    }
+    decrypted += found->second.encrypted;
+  }
+  const auto& outcomes = bench.stream.outcomes();
+  auto outcome = [&outcomes](KeyOutcome kind) {
+    const auto found = outcomes.find(kind);
+    return found == outcomes.end() ? uint64_t(0) : found->second;
+  };
+  if (decrypted != meant_encrypted || outcome(KeyOutcome::kDecrypted) != meant_encrypted ||
+      outcome(KeyOutcome::kClear) != meant - meant_encrypted) {
+    h.fail("onu_gate: " + std::to_string(decrypted) + " frames delivered decrypted to their plaintext and " +
+           std::to_string(outcome(KeyOutcome::kDecrypted)) + " by the model, " + std::to_string(meant_encrypted) +
+           " sent encrypted");
+  }
+  const EventCounts& port = bench.stream.port_counts();
+  for (unsigned slot = 0; slot < kKeySlots; ++slot) {
+    expect_at_least(h, "onu_gate", "frames decrypted with slot " + std::to_string(slot), port.frame_decrypted[slot],
+                    frame_count);
   }
   const OnuUsStats& stats = env.stats();
   expect_at_least(h, "onu_gate", "sent bursts", stats.sent, frame_count);
   expect_at_least(h, "onu_gate", "rebuilt SDUs", stats.sdus, frame_count);
+  std::printf("onu_gate_traffic: %llu XGEM frames delivered, %llu of them decrypted, keys %s\n",
+              static_cast<unsigned long long>(packets.size()), static_cast<unsigned long long>(decrypted),
+              watched ? "seen by the slot watcher" : "taken from KEY_STATUS");
 }
