@@ -30,16 +30,17 @@ constexpr uint64_t kCollectCycles = 128;
 
 inline uint32_t xgtc_reg(uint32_t offset) { return HBL_XGTC_WINDOW + offset; }
 
-// key registers, decryption counters and the key type of a Port-ID entry
-constexpr uint32_t kKeyDataOffset = 0x120;
-constexpr uint32_t kKeyCommitOffset = 0x130;
-constexpr uint32_t kKeyStatusOffset = 0x134;
-constexpr uint32_t kKeyCommitValid = 1u << 31;
-constexpr uint32_t kDecryptCountersOffset = 0x500;
-constexpr unsigned kDecryptCounters = 7;
-constexpr unsigned kPortKeyTypeShift = 17;
-constexpr unsigned kIrqKeyDropShift = 18;
-constexpr uint32_t kIrqMask = (1u << 19) - 1;
+// decryption counters in register order, then IRQ bit 18
+constexpr unsigned kDecryptCounters = HBL_XGTC_XGEM_DECRYPT_COUNTERS;
+constexpr uint32_t kDecryptCounterOffsets[kDecryptCounters] = {
+    HBL_XGTC_XGEM_DECRYPTED_OFFSET(0),         HBL_XGTC_XGEM_DECRYPTED_OFFSET(1),
+    HBL_XGTC_XGEM_DECRYPTED_OFFSET(2),         HBL_XGTC_XGEM_DECRYPTED_OFFSET(3),
+    HBL_XGTC_XGEM_DROP_KEY_RESERVED_OFFSET,    HBL_XGTC_XGEM_DROP_KEY_INVALID_OFFSET,
+    HBL_XGTC_XGEM_DROP_KEY_TYPE_OFFSET};
+constexpr unsigned kFirstDropCounter = 4;
+constexpr unsigned kIrqKeyDropShift = HBL_XGTC_IRQ_XGEM_KEY_DROP_SHIFT;
+constexpr uint32_t kIrqMask = HBL_XGTC_IRQ_MASK;
+static_assert(HBL_XGTC_KEY_SLOTS == kKeySlots, "key slots of the header and the model");
 
 // The testbench's watcher of the key slots at the decryption stage's input
 // calls this at the first line edge that sees a slot changed. Only one bench
@@ -195,7 +196,8 @@ class OnuBench {
 
   static uint32_t port_entry(const PortEntry& entry) {
     return HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_PORT_ID, entry.port_id) | HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_OMCI, entry.omci) |
-           uint32_t(entry.key_type & 3) << kPortKeyTypeShift | HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_VALID, entry.valid);
+           HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_KEY_TYPE, entry.key_type & 3) |
+           HBL_FIELD_SET(HBL_XGTC_PORT_ENTRY_VALID, entry.valid);
   }
 
   static uint32_t alloc_entry(const AllocEntry& entry) {
@@ -258,6 +260,7 @@ class OnuBench {
   // reset values. Frames finished before it are predicted first.
   void line_reset_models() {
     predict_now();
+    take_cut_packets();
     feed_stream(true);
     cover_port_counts();
     stream.line_reset();
@@ -299,7 +302,7 @@ class OnuBench {
     if (valid && stage) {
       for (unsigned k = 0; k < 4; ++k) {
         const uint8_t* word = &key[4 * k];
-        write(xgtc_reg(kKeyDataOffset + 4 * k),
+        write(xgtc_reg(HBL_XGTC_KEY_DATA_OFFSET(k)),
               uint32_t(word[0]) << 24 | uint32_t(word[1]) << 16 | uint32_t(word[2]) << 8 | word[3]);
       }
       staged_key_ = key;
@@ -313,7 +316,8 @@ class OnuBench {
     staged_key_ = aes::Key{};
     ++key_commits;
     if (!(wanted == newest_slot(slot & 3))) pending_keys_.push_back({slot & 3, wanted});
-    write(xgtc_reg(kKeyCommitOffset), (slot & 3) | (valid ? kKeyCommitValid : 0));
+    write(xgtc_reg(HBL_XGTC_KEY_COMMIT_OFFSET),
+          HBL_FIELD_SET(HBL_XGTC_KEY_COMMIT_SLOT, slot & 3) | HBL_FIELD_SET(HBL_XGTC_KEY_COMMIT_VALID, valid));
   }
 
   void clear_key(unsigned slot) { commit_key(slot, false, aes::Key{}); }
@@ -560,7 +564,7 @@ class OnuBench {
         "XGEM_DROP_KEY_RESERVED", "XGEM_DROP_KEY_INVALID", "XGEM_DROP_KEY_TYPE"};
     const auto decrypt = decrypt_registers(totals);
     for (unsigned i = 0; i < kDecryptCounters; ++i) {
-      const uint32_t value = read(xgtc_reg(kDecryptCountersOffset + 4 * i));
+      const uint32_t value = read(xgtc_reg(kDecryptCounterOffsets[i]));
       if (value != uint32_t(decrypt[i])) {
         h.fail(std::string("onu: counter ") + decrypt_names[i] + " reads " + std::to_string(value) + ", model " +
                std::to_string(decrypt[i]));
@@ -636,6 +640,11 @@ class OnuBench {
   uint64_t key_commits = 0;
   // every packet as it left the port
   std::function<void(const std::vector<XgemStreamBeat>&)> on_packet;
+  // Packets of the frame that a line reset cut, which the model never
+  // predicts, the last one without TLAST when the reset cut it. Without
+  // keep_cut_packets they fail the run.
+  bool keep_cut_packets = false;
+  std::vector<std::vector<XgemStreamBeat>> cut_packets;
 
  private:
   static constexpr uint64_t kNoFrame = UINT64_MAX;
@@ -764,6 +773,24 @@ class OnuBench {
     packets_.push_back(std::move(packet_));
     packet_.clear();
     feed_stream(false);
+  }
+
+  // at a line reset, the packets of frames not predicted and the packet the
+  // reset cut
+  void take_cut_packets() {
+    for (auto it = packets_.begin(); it != packets_.end();) {
+      if (predicted_sfcs_.count(decode_user(it->front().user).sfc)) {
+        ++it;
+        continue;
+      }
+      if (!keep_cut_packets) break;
+      cut_packets.push_back(std::move(*it));
+      it = packets_.erase(it);
+    }
+    if (packet_.empty()) return;
+    if (!keep_cut_packets) h.fail("onu: a packet at the port was cut by the line reset");
+    cut_packets.push_back(std::move(packet_));
+    packet_.clear();
   }
 
   // packets go to the scoreboard once their frame is predicted, and all of

@@ -42,9 +42,9 @@ module tb_onu
   assign link_us_tkeep    = u_dut.us_tkeep;
   assign link_us_tlast    = u_dut.us_tlast;
 
-  // The key slots at the decryption stage's input, the one internal point the
-  // harness watches. A change is reported at the first edge that sees it,
-  // one edge after the edge that made it. A netlist has no such hierarchy.
+  // The key slots at the decryption stage's input. A change is reported at
+  // the first edge that sees it, one edge after the edge that made it. A
+  // netlist has no such hierarchy.
 `ifndef HBL_GATE
   import "DPI-C" function void hbl_key_slot_changed(
     input int slot,
@@ -67,6 +67,48 @@ module tb_onu
                              int'(u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot].key[31:0]));
       end
       key_slots_seen[slot] <= u_dut.u_xgtc.u_xgem_decrypt.key_slots[slot];
+    end
+  end
+
+  // Payload beats at the receiver's input and XGEM beats at the stage's
+  // input and at the port, for the latency checks. All three are sampled at
+  // the same edge, so only their differences matter.
+  import "DPI-C" function void hbl_xgem_tap(
+    input int point,
+    input int first,
+    input int last,
+    input int keep,
+    input int word,
+    input int sfc_low
+  );
+
+  localparam int unsigned TAP_RX = 0;
+  localparam int unsigned TAP_STAGE = 1;
+  localparam int unsigned TAP_PORT = 2;
+
+  logic [31:0] rx_sfc_low;
+  hbl_xgtc_pkg::hbl_xgem_tuser_t port_user;
+
+  assign port_user = m_xgem_tuser;
+
+  always @(posedge clk_line) begin
+    if (u_dut.u_xgtc.u_xgem_rx.frame.valid) begin
+      rx_sfc_low <= u_dut.u_xgtc.u_xgem_rx.frame.sfc[31:0];
+    end
+    if (u_dut.u_xgtc.u_xgem_rx.pay_side.valid) begin
+      hbl_xgem_tap(TAP_RX, int'(u_dut.u_xgtc.u_xgem_rx.pay_side.first),
+                   int'(u_dut.u_xgtc.u_xgem_rx.pay_side.last), int'(u_dut.u_xgtc.u_xgem_rx.pay_keep),
+                   int'(u_dut.u_xgtc.u_xgem_rx.pay_side.start_word), int'(rx_sfc_low));
+    end
+    if (u_dut.u_xgtc.u_xgem_decrypt.s_tvalid) begin
+      hbl_xgem_tap(TAP_STAGE, 0, int'(u_dut.u_xgtc.u_xgem_decrypt.s_tlast),
+                   int'(u_dut.u_xgtc.u_xgem_decrypt.s_tkeep),
+                   int'(u_dut.u_xgtc.u_xgem_decrypt.s_tuser.hdr_word),
+                   int'(u_dut.u_xgtc.u_xgem_decrypt.s_tuser.sfc[31:0]));
+    end
+    if (m_xgem_tvalid) begin
+      hbl_xgem_tap(TAP_PORT, 0, int'(m_xgem_tlast), int'(m_xgem_tkeep),
+                   int'(port_user.hdr_word), int'(port_user.sfc[31:0]));
     end
   end
 `endif

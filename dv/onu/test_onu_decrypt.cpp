@@ -9,6 +9,12 @@
 
 namespace onu {
 std::function<void(unsigned slot, bool valid, const aes::Key& key)> key_slot_watch;
+std::function<void(unsigned point, bool first, bool last, uint32_t keep, uint32_t word, uint32_t sfc_low)> xgem_tap;
+}
+
+extern "C" void hbl_xgem_tap(int point, int first, int last, int keep, int word, int sfc_low) {
+  if (!onu::xgem_tap) return;
+  onu::xgem_tap(unsigned(point), first != 0, last != 0, uint32_t(keep), uint32_t(word), uint32_t(sfc_low));
 }
 
 // Called by the key-slot watcher of tb_onu. Word 0 holds key bits 127:96,
@@ -83,7 +89,8 @@ void lock(DecryptEnv& env) {
 // key is committed again and again at varied times until one change falls
 // in the cycle of a first beat at the stage and another in the cycle before
 // one, which pins the stage's latency, as the key each frame took shows it,
-// to the specified 12 cycles.
+// to the specified 12 cycles. The taps time every beat as well (see
+// DecryptEnv::report).
 HBL_TEST(onu_decrypt_line_rate) {
   const unsigned frame_count = unsigned(h.plusarg("frames", 3));
   DecryptEnv env(h);
@@ -141,7 +148,8 @@ HBL_TEST(onu_decrypt_line_rate) {
   if (probe.old_at_change) cover::hit("xgtc.key_commit_at_first_beat", probe.old_at_change);
   std::printf("onu_decrypt_line_rate: %s after %llu commits\n", probe.describe().c_str(),
               static_cast<unsigned long long>(env.bench.key_commits));
-  env.bench.report("onu_decrypt_line_rate");
+  env.report("onu_decrypt_line_rate");
+  expect_at_least(h, "beats timed from the receiver", env.latency.on_time + env.latency.queued, listed - env.empty_packets);
 }
 
 // Encrypted frames of PLI up to 16,383, and XGEM headers in the last full
@@ -199,7 +207,7 @@ HBL_TEST(onu_decrypt_long) {
   }
   std::printf("onu_decrypt_long: highest IFC with payload %u, last headers at words %u %u %u\n", top_ifc, tail_words[0],
               tail_words[1], tail_words[2]);
-  env.bench.report("onu_decrypt_long");
+  env.report("onu_decrypt_long");
 }
 
 // 200 random frames that reach the stage, mixing key indices 0 to 3, ports
@@ -286,18 +294,23 @@ HBL_TEST(onu_decrypt_random) {
   expect_at_least(h, "drops for the key type", outcome(env, KeyOutcome::kDropType), 5);
   expect_at_least(h, "drops for a slot not valid", outcome(env, KeyOutcome::kDropInvalid), 1);
   expect_at_least(h, "errored frames at the port", env.errored_seen, 1);
+  expect_at_least(h, "errored frames decrypted", env.errored_decrypted, 1);
+  expect_at_least(h, "frames decrypted with SFC bit 50 set", env.decrypted_sfc_high, 1);
+  expect_at_least(h, "frames decrypted after the SFC wrapped", env.decrypted_sfc_low, 1);
   std::printf("onu_decrypt_random: slot %u not valid, %llu frames at the stage, dump in decrypt_frames.txt\n", missing,
               static_cast<unsigned long long>(decided));
-  env.bench.report("onu_decrypt_random");
+  env.report("onu_decrypt_random");
 }
 
-// Commits and clears with frames in flight: a new key for slot 0 while a
-// long frame on it runs, slot 3 cleared while one of its frames runs, then
-// committed again, and slot 1 committed from the zeroed staging register
-// (a valid key of 0). Every frame that had started keeps the key it took.
-// Then commits at varied times among small frames until one change falls in
-// the cycle of a first beat at the stage, which must take the old key, and
-// another in the cycle before one, whose frame takes the new key.
+// Commits and clears of every slot with frames in flight: long frames of
+// slots 0, 3, 1 and 2 in turn, and in the middle of one frame of each slot
+// a new key for slots 0 and 1 and a clear of slots 3 and 2. Every frame
+// that had started keeps the key it took. Between frames, slots 3 and 2 get
+// new keys and slot 1 is committed from the zeroed staging register (a
+// valid key of 0). Then commits at varied times among small frames until
+// one change falls in the cycle of a first beat at the stage, which must
+// take the old key, and another in the cycle before one, whose frame takes
+// the new key.
 HBL_TEST(onu_decrypt_keys) {
   DecryptEnv env(h);
   const std::vector<uint32_t> ids = env.port_ids(2);
@@ -308,37 +321,44 @@ HBL_TEST(onu_decrypt_keys) {
     env.load_key(slot, keys[slot]);
   }
   const bool xgspon = h.xgspon();
+  // the port and key index of each slot
+  auto frame_of = [&](unsigned slot, uint32_t length) {
+    return env.xgem(ids[slot / 2], 1 + slot % 2, length);
+  };
 
   lock(env);
-  // long frames of slots 0 and 3 in turn
+  // long frames of slots 0, 3, 1 and 2 in turn
+  const std::array<unsigned, 4> order = {0, 3, 1, 2};
   XgtcFrameSpec spec = env.empty_spec();
   uint32_t space = env.payload_bytes();
   for (unsigned k = 0; space > xgem_size(12000, xgspon) + 16; ++k) {
     const uint32_t length = 8000 + uint32_t(h.random_below(4000));
     if (xgem_size(length, xgspon) + 16 > space) break;
-    spec.xgem.push_back(k % 2 == 0 ? env.xgem(ids[0], 1, length) : env.xgem(ids[1], 2, length));
+    spec.xgem.push_back(frame_of(order[k % 4], length));
     space -= xgem_size(length, xgspon);
   }
+  if (spec.xgem.size() < 8) h.fatal("onu: " + std::to_string(spec.xgem.size()) + " long frames, 8 needed");
   env.send(spec);
   const size_t long_index = env.bench.line.frames().size() - 1;
   const XgtcFrame long_built = env.built.back();
 
-  // mixed frames of slots 0, 1 and 3, with the OLT on the new keys
+  // mixed frames of every slot, with the OLT on the new keys
   const aes::Key new_key0 = random_key(h);
+  const aes::Key new_key2 = random_key(h);
   const aes::Key new_key3 = random_key(h);
   env.olt.set(0, new_key0);
-  env.olt.set(3, new_key3);
   env.olt.set(1, aes::Key{});
+  env.olt.set(2, new_key2);
+  env.olt.set(3, new_key3);
   for (unsigned n = 0; n < 2; ++n) {
     spec = env.empty_spec();
     space = env.payload_bytes();
     for (;;) {
       // the frame of the sweep is mostly slot 0
-      const unsigned pick = n == 1 && h.random_below(4) != 0 ? 0 : unsigned(h.random_below(3));
+      const unsigned slot = n == 1 && h.random_below(4) != 0 ? 0 : unsigned(h.random_below(kKeySlots));
       const uint32_t length = uint32_t(h.random_below(n == 0 ? 3000 : 9));
       if (xgem_size(length, xgspon) + 16 > space) break;
-      spec.xgem.push_back(pick == 0 ? env.xgem(ids[0], 1, length) : pick == 1 ? env.xgem(ids[0], 2, length)
-                                                                               : env.xgem(ids[1], 2, length));
+      spec.xgem.push_back(frame_of(slot, length));
       space -= xgem_size(length, xgspon);
     }
     env.send(spec);
@@ -347,24 +367,31 @@ HBL_TEST(onu_decrypt_keys) {
 
   env.bench.start();
   const auto& frames = env.bench.line.frames();
-  // the third and fourth long frames are on slots 0 and 3
+  // one change in the middle of the second long frame of each slot
   auto middle_of = [&](size_t k) {
     const PlacedXgem& placed = long_built.xgem[k];
     return placed.offset + kXgemHeaderBytes + uint32_t(placed.sdu.size()) / 2;
   };
-  env.run_to_byte(frames[long_index], middle_of(2));
-  env.bench.commit_key(0, true, new_key0);
-  env.bench.wait_keys();
-  const size_t first_change = env.bench.key_changes.size();
-  env.run_to_byte(frames[long_index], middle_of(3));
-  env.bench.clear_key(3);
-  env.bench.wait_keys();
+  std::vector<size_t> in_flight;
+  for (unsigned k = 4; k < 8; ++k) {
+    env.run_to_byte(frames[long_index], middle_of(k));
+    const unsigned slot = order[k % 4];
+    if (slot == 0 || slot == 1) {
+      env.bench.commit_key(slot, true, random_key(h));
+    } else {
+      env.bench.clear_key(slot);
+    }
+    env.bench.wait_keys();
+    in_flight.push_back(env.bench.key_changes.size() - 1);
+  }
   env.bench.run_to_middle(frames[frames.size() - 3]);
+  env.bench.commit_key(0, true, new_key0);
+  env.bench.commit_key(2, true, new_key2);
   env.bench.commit_key(3, true, new_key3);
   env.bench.commit_key(1, true, aes::Key{}, false);
   env.bench.wait_keys();
-  if (env.bench.read(xgtc_reg(kKeyStatusOffset)) != env.bench.key_status()) {
-    h.fail("onu: KEY_STATUS reads " + hex(env.bench.read(xgtc_reg(kKeyStatusOffset))) + ", model " +
+  if (env.bench.read(xgtc_reg(HBL_XGTC_KEY_STATUS_OFFSET)) != env.bench.key_status()) {
+    h.fail("onu: KEY_STATUS reads " + hex(env.bench.read(xgtc_reg(HBL_XGTC_KEY_STATUS_OFFSET))) + ", model " +
            hex(env.bench.key_status()));
   }
   const size_t fixed_changes = env.bench.key_changes.size();
@@ -377,8 +404,8 @@ HBL_TEST(onu_decrypt_keys) {
   probe = LatencyProbe();
   probe.measure(env);
 
-  // the frames in flight at the first two changes kept their old keys
-  for (size_t c = first_change - 1; c < first_change + 1 && c < env.bench.key_changes.size(); ++c) {
+  // the frames in flight at the four changes kept their old keys
+  for (size_t c : in_flight) {
     const OnuBench::KeyChange change = env.bench.key_changes[c];
     const KeySlot before = env.bench.key_slots.at(change.cycle)[change.slot];
     unsigned spanning = 0;
@@ -396,24 +423,29 @@ HBL_TEST(onu_decrypt_keys) {
     }
     if (spanning == 0) h.fail("onu: no frame of slot " + std::to_string(change.slot) + " was in flight at its change");
   }
-  if (fixed_changes != 8) h.fail("onu: " + std::to_string(fixed_changes) + " key changes before the sweep, 4 meant");
+  if (fixed_changes != 12) h.fail("onu: " + std::to_string(fixed_changes) + " key changes before the sweep, 12 meant");
   if (!probe.pinned()) h.fail("onu: no key change fell at a first beat and the cycle before one: " + probe.describe());
   if (probe.low != int64_t(kDecryptLatency) || probe.high != int64_t(kDecryptLatency)) {
     h.fail("onu: " + probe.describe() + ", specified " + std::to_string(kDecryptLatency));
   }
   if (probe.old_at_change) cover::hit("xgtc.key_commit_at_first_beat", probe.old_at_change);
-  expect_at_least(h, "drops for a cleared slot", outcome(env, KeyOutcome::kDropInvalid), 1);
+  expect_at_least(h, "drops for a cleared slot", outcome(env, KeyOutcome::kDropInvalid), 2);
   expect_at_least(h, "frames on the zero key of slot 1", env.bench.stream.port_counts().frame_decrypted[1], 1);
-  std::printf("onu_decrypt_keys: %s after %llu commits\n", probe.describe().c_str(),
+  for (unsigned slot = 0; slot < kKeySlots; ++slot) {
+    expect_at_least(h, "frames decrypted with slot " + std::to_string(slot),
+                    env.bench.stream.port_counts().frame_decrypted[slot], 2);
+  }
+  std::printf("onu_decrypt_keys: 4 changes with a frame in flight, %s after %llu commits\n", probe.describe().c_str(),
               static_cast<unsigned long long>(env.bench.key_commits));
-  env.bench.report("onu_decrypt_keys");
+  env.report("onu_decrypt_keys");
 }
 
 // Every drop cause among delivered, decrypted and errored frames: key index
 // 3 on ports of every type, key type none, a single entry of type 3, a
 // Port-ID in a unicast and a broadcast entry, and the two slots left not
 // valid. XGEM_DELIVERED and XGEM_ERRORED must count exactly the packets that
-// left the port, and IRQ bit 18 is raised, drives the pin and is cleared.
+// left the port, both at a snapshot in mid-traffic and at the end, and IRQ
+// bit 18 is raised, drives the pin and is cleared.
 HBL_TEST(onu_decrypt_drops) {
   DecryptEnv env(h);
   const std::vector<uint32_t> ids = env.port_ids(6);
@@ -456,9 +488,65 @@ HBL_TEST(onu_decrypt_drops) {
   }
   env.bench.send_quiet();
 
+  env.bench.keep_predictions = true;
   env.bench.start();
-  env.bench.run_past(env.bench.line.frames().back());
+  const auto& frames = env.bench.line.frames();
+
+  // a snapshot in the payload of the second frame, checked once every packet is known
+  env.bench.run_to_middle(frames[frames.size() - 2]);
+  const uint64_t snapshot_start = h.line_cycle();
+  env.bench.write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
+  const uint64_t snapshot_end = h.line_cycle();
+  const uint32_t early_delivered = env.bench.read(xgtc_reg(HBL_XGTC_XGEM_DELIVERED_OFFSET));
+  const uint32_t early_errored = env.bench.read(xgtc_reg(HBL_XGTC_XGEM_ERRORED_OFFSET));
+  uint32_t early_dropped = 0;
+  for (unsigned k = kFirstDropCounter; k < kDecryptCounters; ++k) {
+    early_dropped += env.bench.read(xgtc_reg(kDecryptCounterOffsets[k]));
+  }
+
+  env.bench.run_past(frames.back());
   env.bench.finish();
+
+  // Events up to 2 cycles either side of the write may fall on either side
+  // of the snapshot, as the taps and the APB timing are a cycle apart.
+  auto bounds = [&](const std::vector<uint64_t>& cycles, const std::string& name, uint32_t value) {
+    uint64_t low = 0, high = 0;
+    for (uint64_t cycle : cycles) {
+      low += cycle + 2 < snapshot_start;
+      high += cycle <= snapshot_end + 2;
+    }
+    if (value < low || value > high) {
+      h.fail("onu: " + name + " reads " + std::to_string(value) + " in mid-traffic, the port gives " +
+             std::to_string(low) + " to " + std::to_string(high));
+    }
+    return low;
+  };
+  std::vector<uint64_t> errored_ends;
+  for (const PortPacket& packet : env.packets) {
+    if (packet.user.errored) errored_ends.push_back(packet.last);
+  }
+  const uint64_t delivered_before = bounds(env.latency.port_ends(), "XGEM_DELIVERED", early_delivered);
+  bounds(errored_ends, "XGEM_ERRORED", early_errored);
+  const uint64_t dropped_before = bounds(env.latency.drop_ends(), "the sum of the drop counters", early_dropped);
+  expect_at_least(h, "packets before the snapshot", delivered_before, 10);
+  expect_at_least(h, "drops before the snapshot", dropped_before, 10);
+
+  // the causes of the key-type drops, and the errored frames dropped
+  unsigned type_none = 0, type_reserved = 0, type_or = 0, errored_dropped = 0;
+  for (const FramePrediction& prediction : env.bench.predictions) {
+    for (const XgemRx& xgem : prediction.xgem) {
+      const KeyDecision decision = key_decision(xgem.header.key_index, xgem.key_type, env.bench.key_slots.latest());
+      errored_dropped += decision.dropped() && xgem.errored;
+      if (decision.outcome != KeyOutcome::kDropType) continue;
+      if (xgem.key_type == kKeyNone) {
+        ++type_none;
+      } else if (xgem.header.port_id == ids[3]) {
+        ++type_reserved;
+      } else {
+        ++type_or;
+      }
+    }
+  }
 
   // AD-1: the delivered and errored counts are those of the port
   env.bench.write(xgtc_reg(HBL_XGTC_SNAPSHOT_OFFSET), HBL_XGTC_SNAPSHOT_TAKE_MASK);
@@ -470,7 +558,7 @@ HBL_TEST(onu_decrypt_drops) {
            " errored");
   }
   uint64_t dropped = 0;
-  for (unsigned k = 4; k < kDecryptCounters; ++k) dropped += env.bench.read(xgtc_reg(kDecryptCountersOffset + 4 * k));
+  for (unsigned k = kFirstDropCounter; k < kDecryptCounters; ++k) dropped += env.bench.read(xgtc_reg(kDecryptCounterOffsets[k]));
   if (dropped != drops(env)) h.fail("onu: the drop counters sum to " + std::to_string(dropped));
 
   // interrupt bit 18 and the pin, then cleared
@@ -489,12 +577,21 @@ HBL_TEST(onu_decrypt_drops) {
   expect_at_least(h, "drops for a slot not valid", outcome(env, KeyOutcome::kDropInvalid), 4);
   expect_at_least(h, "frames decrypted", outcome(env, KeyOutcome::kDecrypted), 6);
   expect_at_least(h, "errored frames at the port", env.errored_seen, 1);
-  env.bench.report("onu_decrypt_drops");
+  expect_at_least(h, "errored frames decrypted", env.errored_decrypted, 1);
+  expect_at_least(h, "errored frames dropped", errored_dropped, 1);
+  expect_at_least(h, "drops for key type none", type_none, 2);
+  expect_at_least(h, "drops for key type reserved", type_reserved, 2);
+  expect_at_least(h, "drops for a unicast and a broadcast entry", type_or, 2);
+  std::printf("onu_decrypt_drops: key-type drops %u none, %u reserved, %u unicast with broadcast, %u errored frames "
+              "dropped; snapshot in mid-traffic XGEM_DELIVERED %u, XGEM_ERRORED %u, drops %u\n",
+              type_none, type_reserved, type_or, errored_dropped, early_delivered, early_errored, early_dropped);
+  env.report("onu_decrypt_drops");
 }
 
 // Encrypted frames of every PLI modulo 16 and of PLI 0, then a loss of
-// signal in the payload of a long encrypted frame, which ends it truncated.
-// Every byte that TKEEP does not keep must be zero (AD-2).
+// signal in the payload of a long encrypted frame, which ends it truncated,
+// and a second one on the codeword boundary just after the header of an
+// encrypted frame. Every byte that TKEEP does not keep must be zero (AD-2).
 HBL_TEST(onu_decrypt_pli) {
   DecryptEnv env(h);
   const std::vector<uint32_t> ids = two_encrypted_ports(env);
@@ -522,16 +619,42 @@ HBL_TEST(onu_decrypt_pli) {
   const PlacedXgem victim = env.built.back().xgem[spec.xgem.size() / 2];
   const uint64_t cut_bit = DecryptEnv::line_bit_of(cut, victim.offset + kXgemHeaderBytes + 64 +
                                                              uint32_t(h.random_below(victim.sdu.size() - 600)));
-  for (unsigned i = 0; i < 3; ++i) {
-    spec = env.empty_spec();
-    space = env.payload_bytes();
-    add_frames(env, spec, space, ids, [&h]() { return uint32_t(h.random_below(200)); });
-    env.send(spec);
+  auto small_frames = [&]() {
+    for (unsigned i = 0; i < 3; ++i) {
+      spec = env.empty_spec();
+      space = env.payload_bytes();
+      add_frames(env, spec, space, ids, [&h]() { return uint32_t(h.random_below(200)); });
+      env.send(spec);
+    }
+  };
+  small_frames();
+
+  // The second cut falls on the codeword boundary just after the header of
+  // an encrypted frame. XGS-PON headers sit 4 bytes off the boundaries, so
+  // there one payload word of the frame arrives, and in XG-PON none.
+  spec = env.empty_spec();
+  space = env.payload_bytes();
+  const uint32_t boundary = kRsK * (40 + uint32_t(h.random_below(40)));
+  const uint32_t header_at = boundary - kXgemHeaderBytes - (xgspon ? 4 : 0);
+  uint32_t position = header_bytes(0, 0);
+  while (header_at - position > 700) {
+    const uint32_t length = 100 + uint32_t(h.random_below(500));
+    spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)), length));
+    position += xgem_size(length, xgspon);
   }
+  spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)),
+                               header_at - position - kXgemHeaderBytes));
+  spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)), 2000));
+  space -= header_at + xgem_size(2000, xgspon) - header_bytes(0, 0);
+  add_frames(env, spec, space, ids, [&h]() { return uint32_t(h.random_below(2000)); });
+  const TxFrame& boundary_cut = env.send(spec);
+  const uint64_t boundary_word = env.bench.serdes.word_of(DecryptEnv::line_bit_of(boundary_cut, boundary)) + 1;
+  small_frames();
 
   env.bench.keep_predictions = true;
   env.bench.start();
   env.bench.serdes.add_loss(env.bench.serdes.word_of(cut_bit), 300, Serdes::Loss::kSdLow);
+  env.bench.serdes.add_loss(boundary_word, 300, Serdes::Loss::kSdLow);
   env.bench.run_past(env.bench.line.frames().back());
   env.bench.finish();
 
@@ -546,20 +669,31 @@ HBL_TEST(onu_decrypt_pli) {
   }
   for (unsigned r = 0; r < 16; ++r) expect_at_least(h, "clear frames of PLI " + std::to_string(r) + " modulo 16", residues[r], 2);
   expect_at_least(h, "clear frames of PLI 0", empty, 2);
-  bool truncated = false;
+  unsigned truncated = 0;
+  bool at_boundary = false;
   for (const FramePrediction& p : env.bench.predictions) {
-    for (const XgemRx& xgem : p.xgem) truncated = truncated || (xgem.truncated && xgem.header.key_index != 0);
+    for (const XgemRx& xgem : p.xgem) {
+      if (!xgem.truncated || xgem.header.key_index == 0) continue;
+      ++truncated;
+      at_boundary = at_boundary || (p.sfc == boundary_cut.spec.sfc && xgem.hdr_word == header_at / 4 &&
+                                    xgem.payload.size() == (xgspon ? 4u : 0u));
+    }
   }
-  if (!truncated) h.fail("onu: the loss of signal cut no encrypted frame");
+  expect_at_least(h, "encrypted frames truncated", truncated, 2);
+  if (!at_boundary) h.fail("onu: the second cut did not fall just after the header at word " + std::to_string(header_at / 4));
+  if (!xgspon) expect_at_least(h, "truncated frames ending in an empty beat", env.empty_ends, 1);
   if (drops(env) != 0) h.fail("onu: the model drops " + std::to_string(drops(env)) + " frames");
-  env.bench.report("onu_decrypt_pli");
+  std::printf("onu_decrypt_pli: %u encrypted frames truncated, one of them at the codeword boundary after its header\n",
+              truncated);
+  env.report("onu_decrypt_pli");
 }
 
-// An APB reset alone and a line reset alone in mid-traffic of encrypted
-// frames, each followed by an access in the first pclk cycle after it. The
-// APB reset keeps the slots, KEY_STATUS and the traffic. The line reset
-// clears the slots, so frames are dropped as slot not valid until the keys
-// are committed again.
+// An APB reset alone and a line reset alone while a packet of encrypted
+// traffic enters the stage, each followed by an access in the first pclk
+// cycle after it. The APB reset keeps the slots, KEY_STATUS and the
+// traffic. The line reset empties the stage, so the packets in it never
+// leave the port, and clears the slots, so frames are dropped as slot not
+// valid until the keys are committed again.
 HBL_TEST(onu_decrypt_resets) {
   DecryptEnv env(h);
   h.set_watchdog(60'000'000);
@@ -587,7 +721,7 @@ HBL_TEST(onu_decrypt_resets) {
   lock(env);
   const size_t before = traffic(true);
   const size_t after_apb = traffic(true);
-  const size_t cut = traffic(false);
+  const size_t cut = traffic(true);
   traffic(true);
   const size_t dropped = traffic(true);
   traffic(true);
@@ -596,13 +730,16 @@ HBL_TEST(onu_decrypt_resets) {
   env.bench.start();
   const auto& frames = env.bench.line.frames();
 
-  // APB reset in the payload of a frame of encrypted traffic
+  // APB reset in the payload of a frame of encrypted traffic, while a
+  // packet enters the stage
   env.bench.run_to_middle(frames[before]);
   h.run_line_cycles(h.random_below(uint64_t(kFrameBits) / 4 / uint64_t(h.width())));
+  for (unsigned i = 0; i < 2000 && env.latency.entering() < 2; ++i) h.run_line_cycles(1);
+  if (env.latency.entering() < 2) h.fail("onu: no packet entered the stage in the frame of the APB reset");
   h.set_apb_reset(true);
   h.run_pclk_cycles(1 + h.random_below(40));
   h.set_apb_reset(false);
-  h.apb_start(false, xgtc_reg(kKeyStatusOffset), 0);
+  h.apb_start(false, xgtc_reg(HBL_XGTC_KEY_STATUS_OFFSET), 0);
   wait_access();
   if (h.apb_last_error() || h.apb_last_rdata() != 0xF) {
     h.fail("onu: the read of KEY_STATUS in the first cycle after the APB reset gave " + hex(h.apb_last_rdata()) +
@@ -612,19 +749,22 @@ HBL_TEST(onu_decrypt_resets) {
   env.bench.run_to_middle(frames[after_apb]);
   if (env.bench.key_changes.size() != changes_before) h.fail("onu: the key slots changed at the APB reset");
 
-  // line reset in the frame with no XGEM frame
+  // line reset in the payload of a frame of encrypted traffic, while a
+  // packet enters the stage
   env.bench.run_to_middle(frames[cut]);
-  h.set_line_reset(true);
-  env.bench.line_reset_models();
+  h.run_line_cycles(h.random_below(2000));
+  for (unsigned i = 0; i < 2000 && env.latency.entering() < 2; ++i) h.run_line_cycles(1);
+  if (env.latency.entering() < 2) h.fail("onu: no packet entered the stage in the frame of the line reset");
+  env.line_reset();
   h.run_line_cycles(1 + h.random_below(60));
   h.set_line_reset(false);
-  h.apb_start(false, xgtc_reg(kKeyStatusOffset), 0);
+  h.apb_start(false, xgtc_reg(HBL_XGTC_KEY_STATUS_OFFSET), 0);
   wait_access();
   if (!h.apb_last_error() && h.apb_last_rdata() != 0) {
     h.fail("onu: KEY_STATUS reads " + hex(h.apb_last_rdata()) + " in the first cycle after the line reset");
   }
   h.run_pclk_cycles(10);
-  if (env.bench.read(xgtc_reg(kKeyStatusOffset)) != 0) h.fail("onu: KEY_STATUS not 0 after the line reset");
+  if (env.bench.read(xgtc_reg(HBL_XGTC_KEY_STATUS_OFFSET)) != 0) h.fail("onu: KEY_STATUS not 0 after the line reset");
 
   // the PHY and the table again, no keys: the next frame's are dropped
   const SyncConfig sync;
@@ -638,7 +778,32 @@ HBL_TEST(onu_decrypt_resets) {
   env.bench.run_past(frames.back());
   env.bench.finish();
 
+  // the packets of the cut frame that left before the reset, each in clear
+  // and the last one perhaps without TLAST
+  unsigned whole = 0, partial = 0;
+  for (const std::vector<XgemStreamBeat>& packet : env.bench.cut_packets) {
+    const XgemUser user = decode_user(packet.back().user);
+    const PlacedXgem* placed = env.sent_frame(user.sfc, user.hdr_word);
+    const std::vector<uint8_t> bytes = packet_bytes(packet, h.width());
+    if (user.sfc != frames[cut].spec.sfc || !placed) {
+      h.fail("onu: a packet at the line reset is not of the frame it cut: " + user.describe());
+      continue;
+    }
+    if (packet.back().last) {
+      ++whole;
+      if (bytes != placed->sdu) h.fail("onu: the packet of hdr_word " + std::to_string(user.hdr_word) + " before the line reset differs");
+    } else {
+      ++partial;
+      if (bytes.size() > placed->sdu.size() || !std::equal(bytes.begin(), bytes.end(), placed->sdu.begin())) {
+        h.fail("onu: the packet cut by the line reset differs");
+      }
+    }
+  }
+  if (partial > 1) h.fail("onu: " + std::to_string(partial) + " packets cut by the line reset");
+  expect_at_least(h, "packets of the cut frame before the line reset", whole, 10);
+  expect_at_least(h, "packets in the stage at the line reset", env.latency.lost_at_reset, 1);
+  std::printf("onu_decrypt_resets: %u packets of the cut frame before the line reset, %u cut by it\n", whole, partial);
   expect_at_least(h, "drops for a slot not valid after the line reset", outcome(env, KeyOutcome::kDropInvalid) - invalid_before, 10);
   expect_at_least(h, "frames decrypted", outcome(env, KeyOutcome::kDecrypted), 40);
-  env.bench.report("onu_decrypt_resets");
+  env.report("onu_decrypt_resets");
 }
