@@ -159,7 +159,8 @@ HBL_TEST(onu_ds_line_rate) {
     while (space >= (spec.xgspon ? 16u : 20u)) {
       XgemSpec xgem;
       xgem.header.port_id = port_ids[h.random_below(port_ids.size())];
-      xgem.header.key_index = unsigned(h.random_below(4));
+      // in clear, as the ports have no key type
+      xgem.header.key_index = 0;
       xgem.header.options = uint32_t(h.random_below(1u << 18));
       xgem.header.lf = h.random_below(2);
       xgem.sdu.resize(h.random_below(5));
@@ -367,11 +368,12 @@ HBL_TEST(onu_phy_targets) {
 
 namespace {
 
-// an XGEM frame of `port_id` with `length` random bytes and random padding
+// an XGEM frame of `port_id` in clear with `length` random bytes and
+// random padding
 XgemSpec random_xgem(Harness& h, uint32_t port_id, uint32_t length) {
   XgemSpec xgem;
   xgem.header.port_id = port_id;
-  xgem.header.key_index = unsigned(h.random_below(4));
+  xgem.header.key_index = 0;
   xgem.header.options = uint32_t(h.random_below(1u << 18));
   xgem.header.lf = h.random_below(2);
   xgem.sdu.resize(length);

@@ -8,10 +8,11 @@ namespace {
 
 using namespace onu;
 
+// in clear, as the ports have no key type
 XgemSpec xgem_frame(Harness& h, uint32_t port_id, uint32_t size) {
   XgemSpec xgem;
   xgem.header.port_id = port_id;
-  xgem.header.key_index = unsigned(h.random_below(4));
+  xgem.header.key_index = 0;
   xgem.header.options = uint32_t(h.random_below(1u << 18));
   xgem.header.lf = h.random_below(2);
   xgem.sdu.resize(size);
