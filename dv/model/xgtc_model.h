@@ -582,7 +582,7 @@ std::string decrypt_dump_line(uint64_t sfc, uint32_t hdr_word, const aes::Key& k
 
 // Scoreboard of the XGEM stream against the predicted frames. A truncated
 // frame must carry every byte that arrived, and may end on a beat with TKEEP
-// 0. Bytes whose TKEEP bit is 0 are not compared.
+// 0. Bytes whose TKEEP bit is 0 must be 0.
 
 struct XgemUser {
   uint32_t port_id = 0;

@@ -41,9 +41,10 @@ constexpr uint64_t kStreamLatency = 22;  // receiver input to the port
 // Latency of every beat from the taps. At the stage every beat must leave
 // the port exactly kDecryptLatency cycles after it entered, with the same
 // TKEEP and TLAST. From the receiver, a beat leaves kStreamLatency cycles
-// after the payload beat that brought in its last word, or later when the
-// port carries another beat in that cycle (the W = 64 output queue). Frames
-// at the stage that never reach the port are the stage's drops.
+// after the payload beat that brought in its last word, or, when the port
+// carries another beat then (the W = 64 output queue), in the first cycle
+// after that in which the port is free. Frames at the stage that never
+// reach the port are the stage's drops.
 class StreamLatency {
  public:
   explicit StreamLatency(int width) : bytes_(unsigned(width / 8)) {}
@@ -205,12 +206,20 @@ class StreamLatency {
     const int64_t latency = int64_t(beat.cycle) - int64_t(latest);
     if (latency == int64_t(kStreamLatency)) {
       ++on_time;
-    } else if (latency > int64_t(kStreamLatency) && port_busy_.count(latest + kStreamLatency)) {
+    } else if (latency > int64_t(kStreamLatency) && busy_until(latest + kStreamLatency, beat.cycle)) {
       ++queued;
       longest_wait = std::max(longest_wait, uint64_t(latency) - kStreamLatency);
     } else {
       fail(at + ": " + std::to_string(latency) + " cycles after its last word reached the receiver");
     }
+  }
+
+  // the port carried another beat in every cycle from `first` up to `end`
+  bool busy_until(uint64_t first, uint64_t end) const {
+    for (uint64_t cycle = first; cycle < end; ++cycle) {
+      if (!port_busy_.count(cycle)) return false;
+    }
+    return true;
   }
 
   unsigned bytes_;
