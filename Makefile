@@ -149,12 +149,22 @@ CI_TEST_IDS := $(filter-out $(CI_COVERED_IDS),$(TEST_IDS))
 CI_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(CI_TEST_IDS)))
 $(CI_COVERED_RESULTS): $(COVERAGE_CI_RUNS) ;
 
+# The rows of the planted faults that survive their test and have an
+# equivalence proof of their own take the proof's record, which is made apart
+# from the row, so that make can start it early.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 }' $(MUTANT_TABLE))
+MUTANT_RESULTS := $(addprefix $(OUT)/mutants/,$(addsuffix .result,$(MUTANT_IDS)))
+MUTANT_PROOF_IDS := $(foreach id,$(MUTANT_IDS),$(if $(wildcard dv/mutants/equivalent/$(id).eqy),$(id)))
+MUTANT_PROOFS := $(addprefix $(OUT)/mutants/proof/,$(addsuffix .proof,$(MUTANT_PROOF_IDS)))
+
 # The summary counts results only; a failed harness build fails its tests.
 # make starts the goals in this order, so the long ones go first: the harness
-# builds that most tests wait for, the coverage runs with their own harness
-# builds, and the proofs, which run on one core each. The coverage record
-# waits for the plain runs of the coverage set as well.
-ci: $(call harnesses_of,$(CI_TEST_IDS)) $(COVERAGE_CI_RUNS) $(FORMAL_RESULTS) $(CI_COVERED_RESULTS) \
+# builds that most tests wait for, the equivalence proofs of the planted
+# faults, the coverage runs with their own harness builds, and the formal
+# proofs, which run on one core each. The coverage record waits for the plain
+# runs of the coverage set as well.
+ci: $(call harnesses_of,$(CI_TEST_IDS)) $(MUTANT_PROOFS) $(COVERAGE_CI_RUNS) $(FORMAL_RESULTS) $(CI_COVERED_RESULTS) \
 	$(CI_TEST_RESULTS) $(COVERAGE_CI_RESULT) $(OUT)/mutants.result $(LINT_RESULTS) $(ELAB_RESULTS)
 	$(call summary,$(filter %.result,$^))
 
@@ -200,10 +210,6 @@ $(HARNESS_ROOT)/%.stamp: FORCE
 
 # mutants: each drawn row of the table applied to a copy and run against its test
 
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_IDS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ && $$10 == "drawn" { print $$1 }' $(MUTANT_TABLE))
-MUTANT_RESULTS := $(addprefix $(OUT)/mutants/,$(addsuffix .result,$(MUTANT_IDS)))
-
 # A mutant runs in the simulator, or in Verilator where the runner keeps it
 # there, and in make ci it waits for the run of its test on the design in the
 # same runner, whose passing record then serves as the mutant's baseline, so
@@ -217,6 +223,12 @@ $(foreach pair,$(MUTANT_TESTS),$(eval $(OUT)/mutants/$(word 1,$(subst :, ,$(pair
   | $(call ci_record,$(word 2,$(subst :, ,$(pair))))))
 $(MUTANT_RESULTS): export MUTANT_BASELINE_FROM = $(OUT)/test $(COVERAGE_CI_OUT)/test
 endif
+
+$(foreach id,$(MUTANT_PROOF_IDS),$(eval $(OUT)/mutants/$(id).result: | $(OUT)/mutants/proof/$(id).proof))
+
+$(OUT)/mutants/proof/%.proof: FORCE
+	@mkdir -p $(@D)
+	@bash dv/mutants/run_mutant.sh --proof $* $(OUT)/mutants > $(basename $@).log 2>&1; times >> $(basename $@).log
 
 mutants: $(MUTANT_RESULTS)
 	@bash dv/mutants/run_mutant.sh --summary $(OUT)/mutants $(MUTANT_IDS)

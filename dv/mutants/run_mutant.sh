@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run_mutant.sh ID [OUTDIR]
+#        dv/mutants/run_mutant.sh --proof ID [OUTDIR]
 #        dv/mutants/run_mutant.sh --summary OUTDIR ID..
 #        dv/mutants/run_mutant.sh --tests ID..
 # run from the repository root; reads MUTANT_TABLE, MUTANT_WAIVERS,
@@ -90,14 +91,31 @@ if [[ ${1:-} == --summary ]]; then
   exit
 fi
 
+# With --proof only the equivalence proof of the row runs, on a copy of its
+# own, and its record OUTDIR/proof/ID.proof serves the row's own run later
+# in the goal. The proofs are the longest single jobs, so make starts them
+# first instead of after the test that the row survives.
+proof_only=0
+if [[ ${1:-} == --proof ]]; then
+  proof_only=1
+  shift
+fi
+
 id=$1
 out=$(realpath -m "${2:-build/mutants}")
 root=$out/$id
-tree=$root/tree
 result=$out/$id.result
+proof_root=$out/proof/$id
+proof_result=$out/proof/$id.proof
+if ((proof_only)); then
+  root=$proof_root
+  result=$proof_result
+fi
+tree=$root/tree
 repo=$PWD
+proof=$repo/dv/mutants/equivalent/$id.eqy
 
-mkdir -p "$out"
+mkdir -p "$(dirname "$result")"
 rm -f "$result"
 
 # the copy and its build are dropped once the verdict is known, and the
@@ -112,6 +130,68 @@ IFS=$'\t' read -r _ unit file line class operator old new test status < <(
   awk -F'\t' -v id="$id" '$1 == id' "$table")
 [[ -n ${test:-} ]] || record error "(not in $table)"
 [[ $status == drawn ]] || record removed "($status)"
+
+# apply_fault: the row's line changed in the copy, with its line number in
+# applied
+apply_fault() {
+  applied=$(python3 - "$tree/$file" "$line" "$old" "$new" <<'EOF'
+import sys
+
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+with open(path) as handle:
+    lines = handle.read().split("\n")
+
+# the line may have moved since the draw, but only to a unique match
+if number > len(lines) or lines[number - 1].strip() != old:
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+    if len(matches) != 1:
+        print("gone")
+        sys.exit(0)
+    number = matches[0]
+
+text = lines[number - 1]
+lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
+with open(path, "w") as handle:
+    handle.write("\n".join(lines))
+print(number)
+EOF
+  )
+  [[ $applied == gone ]] && record line-gone "$test ($file:$line no longer reads '$old')"
+  [[ $applied =~ ^[0-9]+$ ]] || record error "$test (fault not applied)"
+  cmp -s "$repo/$file" "$tree/$file" && record error "$test (fault left $file unchanged)"
+}
+
+# The proof compares the design's RTL with the copy's. Its record names the
+# sources it was made on, so that a record left by an earlier goal or made
+# on other sources is not taken.
+proof_key() {
+  (cd "$repo" && find rtl dv/mutants/equivalent -type f | LC_ALL=C sort | xargs cat
+    cat "$tree/$file") | sha256sum | cut -c1-16
+}
+
+# prove FOLDER: the equivalence proof of the copy against the design, run in
+# FOLDER, true once proved
+prove() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  sed -e "s#GOLD/#$repo/rtl/#g" -e "s#GATE/#$tree/rtl/#g" \
+    -e "s#WRAP/#$repo/dv/mutants/equivalent/#g" "$proof" > "$1/$id.eqy"
+  (cd "$1" && timeout 900 eqy -f "$id.eqy" > eqy.log 2>&1) && [[ -f $1/$id/PASS ]]
+}
+
+if ((proof_only)); then
+  [[ -f $proof ]] || record error "(no equivalence proof $proof)"
+  rm -rf "$root"
+  mkdir -p "$tree"
+  cp -r "$repo/rtl" "$tree/"
+  apply_fault
+  key=$(proof_key)
+  if prove "$root/eqy"; then
+    record proved "$key"
+  fi
+  record not-proved "$key (see $root/eqy)"
+fi
+
 runner=$(runner_of "$id")
 [[ -n $runner ]] || record error "$test (no simulator configured, SIM_TAG is empty)"
 run_id=$test.$runner
@@ -204,31 +284,7 @@ grep -q '^PASS' "$baseline/$run_id.result" 2> /dev/null ||
   record error "$run_id (fails without the fault, see $baseline/$run_id.log)"
 
 # the fault
-applied=$(python3 - "$tree/$file" "$line" "$old" "$new" <<'EOF'
-import sys
-
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-with open(path) as handle:
-    lines = handle.read().split("\n")
-
-# the line may have moved since the draw, but only to a unique match
-if number > len(lines) or lines[number - 1].strip() != old:
-    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
-        print("gone")
-        sys.exit(0)
-    number = matches[0]
-
-text = lines[number - 1]
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-with open(path, "w") as handle:
-    handle.write("\n".join(lines))
-print(number)
-EOF
-)
-[[ $applied == gone ]] && record line-gone "$test ($file:$line no longer reads '$old')"
-[[ $applied =~ ^[0-9]+$ ]] || record error "$test (fault not applied)"
-cmp -s "$repo/$file" "$tree/$file" && record error "$test (fault left $file unchanged)"
+apply_fault
 
 # The test runs from the copy, with a harness build of its own. The folders
 # lie in the copy as they do in the repository, so the compiler cache finds
@@ -250,18 +306,24 @@ verdict=$(cut -d' ' -f1 "$run_result")
 reason=$(cut -d' ' -f3- "$run_result" | sed -e 's/, see .*//' -e 's/^(//' -e 's/)$//')
 where="$run_id, $file:$applied, $elapsed"
 
-# a survivor with an equivalence proof of its own is proved against the design
-proof=$repo/dv/mutants/equivalent/$id.eqy
+# A survivor with an equivalence proof of its own is proved against the
+# design, or takes the record of the proof made earlier in the goal.
 if [[ $verdict == PASS && -f $proof ]]; then
-  rm -rf "$root/eqy"
-  mkdir -p "$root/eqy"
-  sed -e "s#GOLD/#$repo/rtl/#g" -e "s#GATE/#$tree/rtl/#g" \
-    -e "s#WRAP/#$repo/dv/mutants/equivalent/#g" "$proof" > "$root/eqy/$id.eqy"
-  if (cd "$root/eqy" && timeout 900 eqy -f "$id.eqy" > eqy.log 2>&1) &&
-    [[ -f $root/eqy/$id/PASS ]]; then
+  key=$(proof_key)
+  proof_verdict=
+  if [[ $(cut -d' ' -f3 "$proof_result" 2> /dev/null) == "$key" ]]; then
+    proof_verdict=$(cut -d' ' -f1 "$proof_result")
+    proof_folder=$proof_root/eqy
+  fi
+  if [[ $proof_verdict != proved && $proof_verdict != not-proved ]]; then
+    proof_verdict=not-proved
+    proof_folder=$root/eqy
+    prove "$proof_folder" && proof_verdict=proved
+  fi
+  if [[ $proof_verdict == proved ]]; then
     record equivalent "($where, proved by $proof)"
   fi
-  record survived "($where, equivalence not proved, see $root/eqy)"
+  record survived "($where, equivalence not proved, see $proof_folder)"
 fi
 
 if [[ $verdict == PASS ]]; then
