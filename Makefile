@@ -80,7 +80,8 @@ ALL_TEST_RESULTS := $(addprefix $(OUT)/test/,$(addsuffix .result,$(ALL_TEST_IDS)
 HARNESS_OF := $(shell $(RUN_TEST) --harness $(TEST_LIST) $(SIM_TAG))
 # the model checks that run harness tests of their own wait for those builds
 HARNESS_OF += delivered_reedsolo.script:xgspon_w64.verilator us_reedsolo.script:xgspon_w64.verilator \
-	us_reedsolo.script:xgpon_w32.verilator decrypted_cryptography.script:onu_xgspon_w64.verilator
+	us_reedsolo.script:xgpon_w32.verilator decrypted_cryptography.script:onu_xgspon_w64.verilator \
+	decrypted_cryptography.script:onu_xgpon_w32.verilator
 harness_id = $(word 1,$(subst :, ,$(1)))
 harness_stamp = $(HARNESS_ROOT)/$(word 2,$(subst :, ,$(1))).stamp
 # The builds whose tests take longest come first, so that make starts them
@@ -105,6 +106,12 @@ $(OUT)/test/delivered_reedsolo.script.result: | $(OUT)/test/ds_uncorrectable.ver
 endif
 ifneq ($(filter onu_decrypt_random_xgspon_w64.verilator,$(TEST_IDS) $(ALL_TEST_IDS)),)
 $(OUT)/test/decrypted_cryptography.script.result: | $(OUT)/test/onu_decrypt_random_xgspon_w64.verilator.result
+endif
+ifneq ($(filter onu_decrypt_long_xgspon_w64.verilator,$(TEST_IDS) $(ALL_TEST_IDS)),)
+$(OUT)/test/decrypted_cryptography.script.result: | $(OUT)/test/onu_decrypt_long_xgspon_w64.verilator.result
+endif
+ifneq ($(filter onu_decrypt_line_rate_xgpon_w32.verilator,$(TEST_IDS) $(ALL_TEST_IDS)),)
+$(OUT)/test/decrypted_cryptography.script.result: | $(OUT)/test/onu_decrypt_line_rate_xgpon_w32.verilator.result
 endif
 HARNESSES := $(call harnesses_of,$(TEST_IDS))
 ALL_HARNESSES := $(call harnesses_of,$(ALL_TEST_IDS))
