@@ -30,13 +30,15 @@ FORMAL_UPSTREAM_SVA_RUNS := lists_sva_w32:BUILD=4 packet_sva_w32:BUILD=4 packet_
 FORMAL_UPSTREAM_SVA_RESULTS := $(foreach run,$(FORMAL_UPSTREAM_SVA_RUNS),\
   $(FORMAL_OUT)/upstream_$(word 1,$(subst :, ,$(run))).result)
 
-FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
+# The decryption proofs take longest, each with its base case and induction
+# running at once, so they come first and make starts them first.
+FORMAL_RESULTS := $(addprefix $(FORMAL_OUT)/decrypt_,$(addsuffix .result,$(FORMAL_DECRYPT_TASKS))) \
+	$(addprefix $(FORMAL_OUT)/sync_,$(addsuffix .result,$(FORMAL_SYNC_TASKS))) \
 	$(foreach run,$(FORMAL_SVA_RUNS),$(FORMAL_OUT)/sva_$(word 1,$(subst :, ,$(run))).result) \
 	$(addprefix $(FORMAL_OUT)/grant_,$(addsuffix .result,$(FORMAL_GRANT_TASKS))) \
 	$(FORMAL_GRANT_SVA_RESULTS) \
 	$(addprefix $(FORMAL_OUT)/delineate_,$(addsuffix .result,$(FORMAL_DELINEATE_TASKS))) \
 	$(FORMAL_DELINEATE_SVA_RESULTS) \
-	$(addprefix $(FORMAL_OUT)/decrypt_,$(addsuffix .result,$(FORMAL_DECRYPT_TASKS))) \
 	$(FORMAL_DECRYPT_SVA_RESULTS) \
 	$(addprefix $(FORMAL_OUT)/upstream_,$(addsuffix .result,$(FORMAL_UPSTREAM_PROOFS))) \
 	$(FORMAL_UPSTREAM_SVA_RESULTS)
