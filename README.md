@@ -521,6 +521,24 @@ all but five of the harness's own sources compile the same in a
 parameter-range build as in the shipped build of its top, and the compiler
 cache gives them.
 
+After AES-128 decryption was added, a three-job run of `make ci` of
+commit 520d1da on a loaded machine read about 8,200 CPU-seconds from the
+`times` lines, against about 7,500 before. The growth comes mostly from the
+hbl_onu harness runs, in which the ten AES rounds take about 28 % of the
+run time (measured with perf on `onu_ds_hec` and `onu_us_timing`), from the
+decryption proofs (`decrypt_w32` 234 s, `decrypt_w64` 306 s) and from the
+larger hbl_onu harness builds. A list schedule of these times on two job
+slots in make's order ends at about 67 minutes, with both slots busy to the
+end, so the run is bound by its processor time and not by its order.
+
+The equivalence proofs of the surviving planted faults now run apart from
+their rows, as the records `build/mutants/proof/ID.proof`, and make ci
+starts them right after the harness builds. A row whose test passes takes
+the proof's record when it names the same sources, and runs the proof
+itself otherwise. The decryption proofs come first among the formal tasks.
+Neither change lowers the processor time, but a slow proof can no longer
+form the tail of the run.
+
 ## Known issues
 
 - Release 1.1 is not closed yet. On its RTL `make synth`, `make pnr` and
@@ -528,17 +546,14 @@ cache gives them.
   `hbl_onu`'s layouts have no answer, below), and `make ci`, but `make
   coverage` over the whole list and `make test-all` in full have not been
   run.
-- The two-job CI run took 62.8 minutes, over its target of 60, in the
-  measurement of commit 6136fc7 (see CI time), whose other cores were
-  loaded for its first half hour; this is the second attempt of this
-  release at the target, after the branch of the compile-once change
-  (73.3 minutes on a loaded machine, about 59 minutes scaled to the load of
-  the b4afe4d run). The cuts left that keep every check are the
-  parameter-range harness builds, which could reuse the compiled sources of
-  the shipped build of their width if the harness took the configuration
-  at run time (about 100 CPU-seconds), and starting the equivalence proofs
-  of the surviving planted faults early instead of last (up to 15 minutes
-  of the tail on one job slot).
+- The two-job CI run is expected to take about 67 minutes, over its
+  target of 60 (see CI time). It needs about 800 CPU-seconds less. The
+  parameter-range harness builds could reuse the compiled sources of the
+  shipped build of their width if the harness took the configuration at run
+  time (about 40 CPU-seconds), and the compiler cache costs about 8 % of
+  every compile of a generated model, which never hits. The rest would have
+  to come from the runs of hbl_onu, whose AES rounds are evaluated in every
+  cycle, or from moving tests to `make test-all`.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
