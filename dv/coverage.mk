@@ -30,7 +30,13 @@ coverage_empty :=
 coverage_space := $(coverage_empty) $(coverage_empty)
 # files of the set that hold no coverage point at all
 COVERAGE_NO_POINTS := rtl/hbl_xgtc.sv rtl/hbl_xgtc_regs.sv
-COVERAGE_SETS ?= --set new_rtl=$(subst $(coverage_space),$(coverage_comma),$(strip $(COVERAGE_NEW_RTL))) \
+# The decryption files are also held to the minimum one by one, as the
+# framing sublayer's figure could hide a stage that its tests barely reach.
+COVERAGE_DECRYPT_RTL := rtl/hbl_aes128_sbox.sv rtl/hbl_aes128_key_step.sv rtl/hbl_aes128_round.sv \
+  rtl/hbl_aes128.sv rtl/hbl_xgem_decrypt.sv rtl/hbl_xgtc_regs_keys.sv
+coverage_files = $(subst $(coverage_space),$(coverage_comma),$(strip $(1)))
+COVERAGE_SETS ?= --set new_rtl=$(call coverage_files,$(COVERAGE_NEW_RTL)) \
+  --set decryption=$(call coverage_files,$(COVERAGE_DECRYPT_RTL)) --each decryption \
   $(addprefix --no-points ,$(COVERAGE_NO_POINTS))
 
 # OUT comes from the command line here, as the includer sets its default later

@@ -4,7 +4,8 @@
 usage: coverage_summary.py [--min PERCENT] [--tool VERILATOR_COVERAGE]
                            [--since FILE] [--bins LIST --scope SCOPE]
                            [--plain-dir DIR --plain 'ID...' [--plain-since FILE]]
-                           [--set NAME=FILE,...]... [--no-points FILE]...
+                           [--set NAME=FILE,...]... [--each NAME]...
+                           [--no-points FILE]...
                            OUTDIR DATADIR ID...
 
 Each ID is a test id (NAME.verilator) whose data DATADIR/ID.dat must exist,
@@ -33,7 +34,8 @@ Each --set names a group of rtl/ files whose lines and branches are summed
 apart and must reach the minimum as well. A file of a set with no point in
 the data fails the run, as its coverage was not measured, unless it is
 named with --no-points as a file that holds none; such a file with points
-fails the run too.
+fails the run too. A set given with --each also holds every file of it to
+the minimum, in lines and in branches where the file has any.
 """
 
 import argparse
@@ -202,8 +204,9 @@ def parse_set(text):
     return name, files
 
 
-def summarize_set(name, members, counts, empty):
-    # (lines, totals, files whose points disagree with the list of files without any)
+def summarize_set(name, members, counts, empty, each=False, minimum=0.0):
+    # (lines, totals, files whose points disagree with the list of files
+    # without any, files below the minimum when each file is held to it)
     files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     for point, count in counts.items():
         kind = point[3]
@@ -212,14 +215,17 @@ def summarize_set(name, members, counts, empty):
             files[point[0]][kind][0] += 1 if count else 0
     measured = set(files)
     totals = {"line": [0, 0], "branch": [0, 0]}
-    out = [f"set {name} ({len(members)} files):"]
+    short = []
+    out = [f"set {name} ({len(members)} files{', each held to the minimum' if each else ''}):"]
     for member in members:
         cells = []
-        for kind in ("line", "branch"):
+        for kind, label in (("line", "lines"), ("branch", "branches")):
             hit, total = files[member][kind]
             totals[kind][0] += hit
             totals[kind][1] += total
             cells.append(f"{percent(hit, total)} {hit:4}/{total:<4}")
+            if each and total and 100.0 * hit / total < minimum:
+                short.append(f"{member} {label}")
         note = ""
         if member in measured and member in empty:
             note = "  has points, though listed as holding none"
@@ -228,7 +234,8 @@ def summarize_set(name, members, counts, empty):
         out.append(f"  {member:32} {cells[0]:>15} {cells[1]:>15}{note}")
     cells = [f"{percent(*totals[kind])} {totals[kind][0]:4}/{totals[kind][1]:<4}" for kind in ("line", "branch")]
     out.append(f"  {'total':32} {cells[0]:>15} {cells[1]:>15}")
-    return out, totals, [member for member in members if (member in measured) == (member in empty)]
+    unmeasured = [member for member in members if (member in measured) == (member in empty)]
+    return out, totals, unmeasured, short
 
 
 def read_bin_list(path):
@@ -341,12 +348,17 @@ def main():
     parser.add_argument("--plain-since", help="file touched before the runs without coverage")
     parser.add_argument("--set", action="append", type=parse_set, default=[], dest="sets",
                         help="NAME=FILE,... of rtl/ files figured apart, each held to the minimum")
+    parser.add_argument("--each", action="append", default=[],
+                        help="a set whose every file is held to the minimum as well")
     parser.add_argument("--no-points", action="append", default=[], dest="no_points",
                         help="a file of a set that holds no coverage point")
     parser.add_argument("outdir")
     parser.add_argument("data_dir")
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
+    unknown = sorted(set(args.each) - {name for name, _ in args.sets})
+    if unknown:
+        parser.error(f"--each names no set: {', '.join(unknown)}")
 
     os.makedirs(args.outdir, exist_ok=True)
     merged = os.path.join(args.outdir, "merged.dat")
@@ -370,10 +382,12 @@ def main():
         out, totals = summarize(counts, point_fields)
         set_figures = []
         for name, members in args.sets:
-            set_lines, set_totals, unmeasured = summarize_set(name, members, counts, set(args.no_points))
+            set_lines, set_totals, unmeasured, files_short = summarize_set(
+                name, members, counts, set(args.no_points), name in args.each, args.min
+            )
             out.append("")
             out.extend(set_lines)
-            set_figures.append((name, set_totals, unmeasured))
+            set_figures.append((name, set_totals, unmeasured, files_short))
         if args.bins:
             listed = read_bin_list(args.bins)
             test_list = os.environ.get("TEST_LIST", "dv/tests.list")
@@ -437,13 +451,16 @@ def main():
         figures.append(f"{label} {value:.1f} % ({hit}/{total})")
         if value < args.min:
             short.append(f"{label} below {args.min:g} %")
-    for name, set_totals, unmeasured in set_figures:
+    for name, set_totals, unmeasured, files_short in set_figures:
         for kind, label in (("line", "lines"), ("branch", "branches")):
             hit, total = set_totals[kind]
             value = 100.0 * hit / total if total else 0.0
             figures.append(f"{name} {label} {value:.1f} % ({hit}/{total})" if total else f"{name} {label} -")
             if not total or value < args.min:
                 short.append(f"{name} {label} below {args.min:g} %")
+        if files_short:
+            short.append(f"{name}: {len(files_short)} figures of its files below {args.min:g} % "
+                         f"({', '.join(files_short[:4])}{', ...' if len(files_short) > 4 else ''})")
         if unmeasured:
             short.append(f"{len(unmeasured)} files of {name} not measured, or listed as holding no point and measured "
                          f"({', '.join(unmeasured[:4])}"
