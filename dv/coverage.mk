@@ -81,13 +81,15 @@ endif
 # the runs and harness builds of a coverage record, without the record
 coverage-runs: $$(coverage_harnesses) $$(coverage_test_results)
 
-# The record merges the data of the selected Verilator runs. Data missing or
-# left from an earlier run, a tool failure or a line of the data not
-# understood fails it, as do figures below the minimum.
+# The record merges the data of the selected Verilator runs that passed.
+# A run that did not pass, data missing or left from an earlier run, a tool
+# failure or a line of the data not understood fails it, as do figures below
+# the minimum.
 $(COVERAGE_RESULT): $$(coverage_harnesses) $$(coverage_test_results) FORCE
 	@mkdir -p $(@D)
 	@if $(PYTHON) dv/coverage_summary.py --min $(COVERAGE_MIN) --tool $(VERILATOR_COVERAGE) \
-	  --since $(coverage_dir)/start --bins $(COVER_BINS) --scope $(COVER_SCOPE) $(COVERAGE_SETS) \
+	  --since $(coverage_dir)/start --results $(abspath $(OUT))/test \
+	  --bins $(COVER_BINS) --scope $(COVER_SCOPE) $(COVERAGE_SETS) \
 	  $(coverage_dir) $(coverage_dir)/data $(coverage_ids) \
 	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict coverage ($$(tail -n 1 $(basename $@).log), see $(basename $@).log)" > $@
@@ -135,7 +137,8 @@ $(COVERAGE_CI_RUNS): FORCE
 # the record of make ci, after its runs with coverage and the plain runs
 $(COVERAGE_CI_RESULT): $(COVERAGE_CI_RUNS) $$(coverage_ci_plain_results) FORCE
 	@if $(PYTHON) dv/coverage_summary.py --min $(COVERAGE_MIN) --tool $(VERILATOR_COVERAGE) \
-	  --since $(COVERAGE_CI_OUT)/coverage/start --bins $(COVER_BINS) --scope ci $(COVERAGE_SETS) \
+	  --since $(COVERAGE_CI_OUT)/coverage/start --results $(abspath $(COVERAGE_CI_OUT))/test \
+	  --bins $(COVER_BINS) --scope ci $(COVERAGE_SETS) \
 	  --plain-dir $(abspath $(OUT))/test --plain '$(coverage_ci_plain_ids)' --plain-since $(plain_mark) \
 	  $(abspath $(COVERAGE_CI_OUT))/coverage $(abspath $(COVERAGE_CI_OUT))/coverage/data $(coverage_ci_ids) \
 	  > $(basename $@).log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \

@@ -2,7 +2,8 @@
 """Line, branch and cover-point coverage from the Verilator data of a run.
 
 usage: coverage_summary.py [--min PERCENT] [--tool VERILATOR_COVERAGE]
-                           [--since FILE] [--bins LIST --scope SCOPE]
+                           [--since FILE] [--results DIR]
+                           [--bins LIST --scope SCOPE]
                            [--plain-dir DIR --plain 'ID...' [--plain-since FILE]]
                            [--set NAME=FILE,...]... [--each NAME]...
                            [--no-points FILE]...
@@ -18,6 +19,12 @@ exit status is 0 only when every data file was there and fresh, the tools
 ran, every line of the merged file was understood, and lines and branches of
 rtl/ each reach the minimum.
 
+With --results, the record DIR/ID.result of each run must be there and
+fresh as well, and only a run recorded as PASS adds its data and cover
+points. The record fails on a run that did not pass, so no point is counted
+from a run whose checks failed. A known failure (KNOWN) adds nothing and is
+named, without failing the record.
+
 With --bins, the cover points are counted too. LIST names every bin with
 its scope (ci: the CI coverage set must hit it, full: the whole list must).
 A bin is hit by a covergroup of a unit testbench (from the merged data) or
@@ -28,7 +35,8 @@ a hit fails the run, and the bin is named.
 
 The top-level tests given with --plain ran without coverage, so they add
 their cover-point records (DIR/ID.bins, newer than the --plain-since file)
-and no line or branch data.
+and no line or branch data. With --results, their test records are read
+from the same folder.
 
 Each --set names a group of rtl/ files whose lines and branches are summed
 apart and must reach the minimum as well. A file of a set with no point in
@@ -115,6 +123,30 @@ def check_data(data_dir, ids, since):
         else:
             files.append(data)
     return files, problems
+
+
+def passed_runs(results_dir, ids, since):
+    # (ids recorded as PASS, problems, ids recorded as KNOWN)
+    passed, problems, known = [], [], []
+    start = os.path.getmtime(since) if since else None
+    for test_id in ids:
+        path = os.path.join(results_dir, f"{test_id}.result")
+        if not os.path.isfile(path):
+            problems.append(f"{test_id}: no test record ({path} missing)")
+            continue
+        if start is not None and os.path.getmtime(path) < start:
+            problems.append(f"{test_id}: test record older than the run")
+            continue
+        with open(path, encoding="utf-8") as source:
+            words = source.read().split()
+        verdict = words[0] if words else ""
+        if verdict == "PASS":
+            passed.append(test_id)
+        elif verdict == "KNOWN":
+            known.append(test_id)
+        else:
+            problems.append(f"{test_id}: did not pass, so neither its data nor its cover points count")
+    return passed, problems, known
 
 
 def read_points(merged, rtl_data, groups=None):
@@ -341,6 +373,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--since", help="file touched before the runs started")
+    parser.add_argument("--results", help="folder of the test records of the runs with coverage")
     parser.add_argument("--bins", help="list of the cover-point bins and their scopes")
     parser.add_argument("--scope", choices=sorted(SCOPES), default="ci")
     parser.add_argument("--plain-dir", help="folder of the records of the runs without coverage")
@@ -369,12 +402,17 @@ def main():
             os.remove(stale)
 
     problems = []
+    known = []
     groups = collections.defaultdict(int)
     bin_lines, bin_figure, bins_missing = [], None, []
     try:
         if not args.ids:
             raise CoverageError("no Verilator test selected")
-        files, problems = check_data(args.data_dir, args.ids, args.since)
+        counted = args.ids
+        if args.results:
+            counted, problems, known = passed_runs(args.results, args.ids, args.since)
+        files, data_problems = check_data(args.data_dir, counted, args.since)
+        problems.extend(data_problems)
         if not files:
             raise CoverageError("no coverage data to merge")
         run_tool([args.tool, "--write", merged] + files)
@@ -391,12 +429,16 @@ def main():
         if args.bins:
             listed = read_bin_list(args.bins)
             test_list = os.environ.get("TEST_LIST", "dv/tests.list")
-            bin_counts, bin_problems = read_bin_records(args.data_dir, args.ids, args.since, test_list)
+            bin_counts, bin_problems = read_bin_records(args.data_dir, counted, args.since, test_list)
             problems.extend(bin_problems)
             plain = args.plain.split()
             if plain:
                 if not args.plain_dir:
                     raise CoverageError("--plain needs --plain-dir")
+                if args.results:
+                    plain, plain_problems, plain_known = passed_runs(args.plain_dir, plain, args.plain_since)
+                    problems.extend(plain_problems)
+                    known.extend(plain_known)
                 plain_counts, plain_problems = read_plain_records(
                     args.plain_dir, plain, args.plain_since, test_list
                 )
@@ -432,6 +474,8 @@ def main():
         out.extend(bin_lines)
     out.append("")
     out.append(f"merged {len(files)} of {len(args.ids)} runs")
+    if known:
+        out.append(f"not counted, as known failures: {', '.join(known)}")
     if args.plain.split():
         out.append(f"cover points also counted from {len(args.plain.split())} runs without coverage")
     out.extend(f"error: {problem}" for problem in problems)
@@ -471,7 +515,7 @@ def main():
             short.append(f"{len(bins_missing)} bins without a hit ({', '.join(bins_missing[:6])}"
                          f"{', ...' if len(bins_missing) > 6 else ''})")
     if problems:
-        short.append(f"{len(problems)} runs without fresh data or cover-point record")
+        short.append(f"{len(problems)} runs not passed or without fresh data or cover-point record")
     print(", ".join(figures) + (f"; {', '.join(short)}" if short else f", at least {args.min:g} %"))
     return 1 if short else 0
 
