@@ -33,7 +33,7 @@ bool load_keys(Harness& h, OnuBench& bench, OltKeys& olt) {
     bench.commit_key(slot, true, key);
   }
   h.run_line_cycles(64);
-  const uint32_t status = bench.read(xgtc_reg(kKeyStatusOffset));
+  const uint32_t status = bench.read(xgtc_reg(HBL_XGTC_KEY_STATUS_OFFSET));
   if (status != (1u << kKeySlots) - 1) h.fail("onu_gate: KEY_STATUS reads " + hex(status) + " after four commits");
   if (!bench.key_changes.empty()) {
     bench.wait_keys();
