@@ -22,11 +22,13 @@ into the PHY's grants and builds the XGTC content of every issued burst
 from the SDU source. Each block has its own APB4 register file.
 
 The `ID` registers read the block identifiers 0x4842 (`hbl_onu_phy`) and
-0x4858 (`hbl_xgtc`) with the release number 1.1.0, and `BUILD` reads the
-configuration the PHY was built with. Release 1.1 adds the framing
-sublayer and `hbl_onu`, and the start reference of the PHY's grant
-descriptor, which leaves the PHY as in release 1.0.1 while it is 0. Its
-closure is not complete, as the first item under known issues says.
+0x4858 (`hbl_xgtc`) with the release number 1.2.0, and `BUILD` reads the
+configuration the PHY was built with. Release 1.2 adds AES-128 decryption
+of XGEM payloads to `hbl_onu` and leaves the PHY as in release 1.1 but for
+its release number. Release 1.1 added the framing sublayer and `hbl_onu`,
+and the start reference of the PHY's grant descriptor, which leaves the PHY
+as in release 1.0.1 while it is 0. Its RTL is that of commit f166545, on
+which its closure runs below were made.
 
 The PHY:
 
