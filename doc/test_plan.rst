@@ -1061,7 +1061,7 @@ named are those whose runs hit the harness bins, from the CI set for scope
        (reserved, invalid, type_none, type_reserved, type_or),
        ``xgtc.key_commit_at_first_beat``, ``xgtc.block_start_w*_*`` (w32
        and w64, full and partial), ``xgtc.decrypt_keep0_beat``, all
-       ``full``
+       ``ci``
      - ``onu_decrypt_random_*`` (key index and type, slots, drops),
        ``onu_decrypt_drops_*`` (drops), ``onu_decrypt_line_rate_*`` and
        ``onu_decrypt_keys_*`` (slots, commit at a first beat),
