@@ -109,9 +109,9 @@ module hbl_xgem_decrypt #(
 
   always_comb begin
     first_action = '0;
-    if (in_user.key_index == KEY_INDEX_BITS'(3)) begin
+    if (in_user.key_index == KEY_INDEX_RESERVED) begin
       first_action.drop_key_reserved = 1'b1;
-    end else if (in_user.key_index != '0) begin
+    end else if (in_user.key_index != KEY_INDEX_CLEAR) begin
       if (s_key_type == HBL_KEY_NONE || s_key_type == HBL_KEY_RESERVED) begin
         first_action.drop_key_type = 1'b1;
       end else if (!first_entry.valid) begin
@@ -314,7 +314,8 @@ module hbl_xgem_decrypt #(
 
   localparam int unsigned LATENCY = XGEM_DECRYPT_LATENCY;
   localparam int unsigned FRAME_BYTE_BITS = PLI_BITS + 1;
-  localparam int unsigned BLOCK_COUNT_BITS = FRAME_BYTE_BITS - 4;
+  localparam int unsigned BLOCK_OFFSET_BITS = $clog2(AES_BLOCK_BYTES);
+  localparam int unsigned BLOCK_COUNT_BITS = FRAME_BYTE_BITS - BLOCK_OFFSET_BITS;
   localparam int unsigned SEQ_BITS = 8;
 
   typedef logic [FRAME_BYTE_BITS-1:0] frame_bytes_t;
@@ -338,19 +339,20 @@ module hbl_xgem_decrypt #(
   logic check_block_start;
   block_count_t check_block;
 
-  assign check_drop = in_first ? (in_user.key_index == 2'd3 || (in_user.key_index != '0 &&
+  assign check_drop = in_first ? (in_user.key_index == KEY_INDEX_RESERVED ||
+      (in_user.key_index != KEY_INDEX_CLEAR &&
       (!(s_key_type inside {HBL_KEY_UNICAST, HBL_KEY_BROADCAST}) ||
-       !key_slots[{s_key_type == HBL_KEY_BROADCAST, in_user.key_index == 2'd2}].valid)))
+       !key_slots[{s_key_type == HBL_KEY_BROADCAST, in_user.key_index == KEY_INDEX_SECOND}].valid)))
       : check_drop_q;
-  assign check_decrypt = in_first ? (in_user.key_index != '0 && !check_drop) : check_decrypt_q;
+  assign check_decrypt = in_first ? (in_user.key_index != KEY_INDEX_CLEAR && !check_drop) : check_decrypt_q;
   assign check_key = in_first ?
-      key_slots[{s_key_type == HBL_KEY_BROADCAST, in_user.key_index == 2'd2}].key : check_key_q;
+      key_slots[{s_key_type == HBL_KEY_BROADCAST, in_user.key_index == KEY_INDEX_SECOND}].key : check_key_q;
   assign check_bytes = in_first ? '0 : check_bytes_q;
   assign check_bytes_after = check_bytes + frame_bytes_t'($countones(s_tkeep));
   assign check_launches = in_first ? '0 : check_launches_q;
   assign check_launches_after = check_launches + block_count_t'(launch);
-  assign check_block_start = check_bytes[3:0] == '0;
-  assign check_block = check_bytes[FRAME_BYTE_BITS-1:4];
+  assign check_block_start = check_bytes[BLOCK_OFFSET_BITS-1:0] == '0;
+  assign check_block = check_bytes[FRAME_BYTE_BITS-1:BLOCK_OFFSET_BITS];
 
   always_ff @(posedge clk) begin
     if (s_tvalid) begin
@@ -404,7 +406,9 @@ module hbl_xgem_decrypt #(
 
   always_ff @(posedge clk) begin
     seq_q <= {seq_q[LATENCY-2:0], beat_seq};
-    check_phase_q <= {check_phase_q[LATENCY-2:0], phase_t'(check_bytes[3:0] >> $clog2(BYTES))};
+    check_phase_q <= {
+      check_phase_q[LATENCY-2:0], phase_t'(check_bytes[BLOCK_OFFSET_BITS-1:0] >> $clog2(BYTES))
+    };
     check_data_q <= {check_data_q[LATENCY-2:0], s_tdata};
     check_keystream_q <= check_keystream;
     check_side_q <= {check_side_q[LATENCY-2:0], {s_tkeep, s_tlast, s_tuser}};
@@ -446,7 +450,7 @@ module hbl_xgem_decrypt #(
   ap_launches_per_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_tvalid && s_tlast |-> check_launches_after == (check_decrypt ?
-      block_count_t'((check_bytes_after + frame_bytes_t'(AES_BLOCK_BYTES - 1)) >> 4) : '0))
+      block_count_t'((check_bytes_after + frame_bytes_t'(AES_BLOCK_BYTES - 1)) >> BLOCK_OFFSET_BITS) : '0))
   else $error("a frame's launches differ from its 16-byte blocks");
 
   ap_counter_block :

@@ -11,7 +11,8 @@ package hbl_xgtc_pkg;
   localparam int unsigned HLEND_BYTES = 4;
   localparam int unsigned ALLOC_BYTES = 8;
   localparam int unsigned PLOAM_BYTES = 48;
-  localparam int unsigned PLOAM_UNITS = PLOAM_BYTES / 8;
+  localparam int unsigned UNIT_BYTES = ALLOC_BYTES;
+  localparam int unsigned PLOAM_UNITS = PLOAM_BYTES / UNIT_BYTES;
   localparam int unsigned XGEM_HDR_BYTES = 8;
 
   localparam int unsigned BWMAP_LEN_BITS = 11;
@@ -65,6 +66,12 @@ package hbl_xgtc_pkg;
   localparam int unsigned KEY_SLOTS = 4;
   localparam int unsigned KEY_SLOT_BITS = $clog2(KEY_SLOTS);
 
+  // key index of an XGEM header
+  localparam logic [KEY_INDEX_BITS-1:0] KEY_INDEX_CLEAR = 2'd0;
+  localparam logic [KEY_INDEX_BITS-1:0] KEY_INDEX_FIRST = 2'd1;
+  localparam logic [KEY_INDEX_BITS-1:0] KEY_INDEX_SECOND = 2'd2;
+  localparam logic [KEY_INDEX_BITS-1:0] KEY_INDEX_RESERVED = 2'd3;
+
   typedef enum logic [1:0] {
     HBL_KEY_NONE      = 2'd0,
     HBL_KEY_UNICAST   = 2'd1,
@@ -80,14 +87,14 @@ package hbl_xgtc_pkg;
   // slots 0 and 1 hold the unicast keys 1 and 2, slots 2 and 3 the broadcast ones
   function automatic logic [KEY_SLOT_BITS-1:0] key_slot(hbl_key_type_e key_type,
                                                         logic [KEY_INDEX_BITS-1:0] key_index);
-    return {key_type == HBL_KEY_BROADCAST, key_index == 2'd2};
+    return {key_type == HBL_KEY_BROADCAST, key_index == KEY_INDEX_SECOND};
   endfunction
 
   // SFC bits 49 to 0 and the 16-byte block of the header, twice
   function automatic logic [AES_BLOCK_BITS-1:0] initial_counter(
       logic [hbl_pkg::SFC_BITS-1:0] sfc, logic [XGTC_WORD_BITS-1:0] hdr_word);
     logic [AES_BLOCK_BITS/2-1:0] half;
-    half = {sfc[CTR_SFC_BITS-1:0], hdr_word[XGTC_WORD_BITS-1:2]};
+    half = {sfc[CTR_SFC_BITS-1:0], hdr_word[XGTC_WORD_BITS-1-:IFC_BITS]};
     return {half, half};
   endfunction
 
@@ -146,12 +153,12 @@ package hbl_xgtc_pkg;
   // one 8-byte unit of the header after HLend: an allocation structure or
   // a sixth of a PLOAM message
   typedef struct packed {
-    logic           valid;
-    hbl_unit_kind_e kind;
-    logic           first;
-    logic           last;
-    logic           errored;
-    logic [63:0]    data;
+    logic                    valid;
+    hbl_unit_kind_e          kind;
+    logic                    first;
+    logic                    last;
+    logic                    errored;
+    logic [UNIT_BYTES*8-1:0] data;
   } hbl_xgtc_unit_t;
 
   // sideband of a payload beat; data, 4-byte lane keep and lane errored
