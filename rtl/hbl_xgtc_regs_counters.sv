@@ -16,10 +16,20 @@ module hbl_xgtc_regs_counters #(
 
   import hbl_xgtc_regs_pkg::*;
 
+  // wide enough to hold COUNT itself
+  localparam int unsigned RANGE_BITS = INDEX_BITS + 1;
+
   // running counts
 
   data_t [COUNT-1:0] counts;
   data_t [COUNT-1:0] shadow;
+  logic  [COUNT-1:0] stepped;
+
+  always_comb begin
+    for (int unsigned counter = 0; counter < COUNT; counter++) begin
+      stepped[counter] = (events[counter] != '0);
+    end
+  end
 
   if (!SHARED) begin : g_adders
 
@@ -28,7 +38,7 @@ module hbl_xgtc_regs_counters #(
         counts <= '0;
       end else begin
         for (int unsigned counter = 0; counter < COUNT; counter++) begin
-          if (events[counter] != '0) begin
+          if (stepped[counter]) begin
             counts[counter] <= counts[counter] + DATA_BITS'(events[counter]);
           end
         end
@@ -37,7 +47,6 @@ module hbl_xgtc_regs_counters #(
 
   end else begin : g_shared
 
-    logic  [    COUNT-1:0] stepped;
     logic  [STEP_BITS-1:0] step;
     data_t                 selected;
 
@@ -46,7 +55,6 @@ module hbl_xgtc_regs_counters #(
       step     = '0;
       selected = '0;
       for (int unsigned counter = 0; counter < COUNT; counter++) begin
-        stepped[counter] = (events[counter] != '0);
         step |= events[counter];
         selected |= stepped[counter] ? counts[counter] : '0;
       end
@@ -64,12 +72,6 @@ module hbl_xgtc_regs_counters #(
       end
     end
 
-`ifndef SYNTHESIS
-    ap_one_step :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stepped))
-    else $error("two counts of a shared adder stepped in one cycle");
-`endif
-
   end
 
   // snapshot
@@ -84,6 +86,14 @@ module hbl_xgtc_regs_counters #(
     end
   end
 
-  assign rdata = (32'(index) < COUNT) ? shadow[index] : '0;
+  assign rdata = (RANGE_BITS'(index) < RANGE_BITS'(COUNT)) ? shadow[index] : '0;
+
+`ifndef SYNTHESIS
+  if (SHARED) begin : g_shared_checks
+    ap_one_step :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stepped))
+    else $error("two counts of a shared adder stepped in one cycle");
+  end
+`endif
 
 endmodule

@@ -24,7 +24,7 @@ module hbl_xgtc_regs_line #(
     output logic ploam_rd_en,
     output logic [hbl_xgtc_regs_pkg::RX_WORD_BITS-1:0] ploam_rd_word,
     input logic ploam_rd_valid,
-    input logic [31:0] ploam_rd_data,
+    input hbl_xgtc_regs_pkg::data_t ploam_rd_data,
     output logic ploam_pop,
     input logic [hbl_xgtc_regs_pkg::RX_COUNT_BITS-1:0] ploam_count,
     // events
@@ -409,7 +409,7 @@ module hbl_xgtc_regs_line #(
       .rdata   (drop_rdata)
   );
 
-  assign decrypt_rdata = (32'(decrypt_index) < CNT_DROP_KEY_RESERVED) ? decrypted_rdata : drop_rdata;
+  assign decrypt_rdata = (decrypt_index < DECRYPT_INDEX_BITS'(CNT_DROP_KEY_RESERVED)) ? decrypted_rdata : drop_rdata;
 
   // interrupts
 
@@ -463,9 +463,9 @@ module hbl_xgtc_regs_line #(
   always_comb begin
     rdata = '0;
     if (tx_hit) begin
-      rdata = (32'(tx_index) < MESSAGE_WORDS) ? staged[tx_index] : '0;
+      rdata = (tx_index < RX_WORD_BITS'(MESSAGE_WORDS)) ? staged[tx_index] : '0;
     end else if (default_hit) begin
-      rdata = (32'(default_index) < MESSAGE_WORDS) ? default_words[default_index] : '0;
+      rdata = (default_index < RX_WORD_BITS'(MESSAGE_WORDS)) ? default_words[default_index] : '0;
     end else if (counter_hit) begin
       rdata = counter_rdata;
     end else if (tcont_hit) begin
