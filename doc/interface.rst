@@ -1133,7 +1133,7 @@ Register map
 ~~~~~~~~~~~~
 
 ``ID`` holds a fixed block identifier and the release number of the block
-(1.1.0), and ``BUILD`` holds the configuration the block was built with.
+(1.2.0), and ``BUILD`` holds the configuration the block was built with.
 Software reads both before it programs anything else, because the release
 number changes whenever the register map or the behaviour at the ports does.
 
@@ -1149,7 +1149,7 @@ number changes whenever the register map or the behaviour at the ports does.
      - ``ID``
      - RO
      - APB
-     - 0x48420110
+     - 0x48420120
    * - 0x004
      - ``BUILD``
      - RO
@@ -1392,7 +1392,7 @@ Unused bits read 0 and are ignored on write.
    * - ``ID``
      - 7:4
      - ``minor``
-     - release minor number, 1
+     - release minor number, 2
    * - ``ID``
      - 15:8
      - ``major``
@@ -3426,8 +3426,8 @@ with ``timeout`` and ``pending``, and an APB reset in mid-access. The offsets
 below are within the framing sublayer's window, which ``hbl_onu`` places at
 0x1000.
 
-``ID`` reads the block identifier 0x4858 and the release number of the
-framing sublayer, 1.1.0, the release of ``hbl_onu`` that first carries it.
+``ID`` reads the block identifier 0x4858 and the release number 1.2.0,
+which the framing sublayer shares with ``hbl_onu``.
 ``BUILD`` reads the framing sublayer's fields of the configuration.
 
 .. list-table::
@@ -3442,7 +3442,7 @@ framing sublayer, 1.1.0, the release of ``hbl_onu`` that first carries it.
      - ``ID``
      - RO
      - APB
-     - 0x48580110
+     - 0x48580120
    * - 0x004
      - ``BUILD``
      - RO
@@ -3591,7 +3591,7 @@ register is ignored without error, and a write-only register reads 0.
    * - ``ID``
      - 7:4
      - ``minor``
-     - release minor number, 1
+     - release minor number, 2
    * - ``ID``
      - 15:8
      - ``major``
