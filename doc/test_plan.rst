@@ -335,9 +335,10 @@ the present rules.
 
 Every subsystem test checks the following:
 
-* every XGEM frame of an enabled port reaches the stream exactly once, in
-  order, with the predicted payload, TKEEP and TUSER on every beat
-  (``XgemStreamChecker``), and nothing else reaches it;
+* every XGEM frame of an enabled port that XGEM decryption does not drop
+  reaches the stream exactly once, in order, with the predicted payload,
+  TKEEP and TUSER on every beat (``XgemStreamChecker``), and nothing else
+  reaches it;
 * every PLOAM message that the model keeps is read over APB from the receive
   window in order, all 14 words of it, and no other message is read;
 * every grant descriptor that the PHY takes inside ``hbl_onu`` (valid and
@@ -494,14 +495,14 @@ checks the following:
      - Stimulus
    * - ``onu_us_random_*``
      - 200 frames (20 in the parameter-range builds, with at most two
-       bursts a frame in ``range_min``) of up to 8 bursts of 1 to 12 chained allocations (the
-       longest chain that the stated ``ISSUE_LEAD`` rule covers at the
-       width), DBRu on half of them, PLOAMu on one burst in eight with
-       three messages queued and a default one, five T-CONTs with SDUs up
+       bursts a frame in ``range_min``) of up to 8 bursts of 1 to 12 chained
+       allocations (the longest chain that the stated ``ISSUE_LEAD`` rule
+       covers at the width), DBRu on half of them, PLOAMu on one burst in eight
+       with three messages queued and a default one, five T-CONTs with SDUs up
        to 8, 64, 600 and 16,383 bytes and one empty, other ONUs' structures
-       between and inside chains, FWI bits, and a few bursts close enough
-       to be rejected as OVERLAP; ``_flips``: 40 frames with 1 to 3 bit
-       flips in one allocation structure in eight
+       between and inside chains, FWI bits, and a few bursts close enough to be
+       rejected as OVERLAP; ``_flips``: 40 frames with 1 to 3 bit flips in one
+       allocation structure in eight
    * - ``onu_us_timing_*``
      - the burst-timing target through ``hbl_onu``: 313 frames of 32
        bursts (the build's grants a frame) for this ONU, 10,016 grants,
@@ -574,13 +575,10 @@ checks the following:
        bursts whose packets are still built in full; ``_underrun`` adds
        UNDERRUN with ``ISSUE_LEAD`` at its floor and chains of up to 12
    * - ``onu_gate_traffic_*``
-     - four frames, each with XGEM frames of two enabled ports and of other
-       ports downstream beside a map of one to three bursts of two T-CONTs,
-       with SDUs of up to 64 and 1,500 bytes upstream; every XGEM frame for
-       the ONU delivered once, every SDU of a sent burst rebuilt. It is
-       short enough for a netlist, and ``make pnr-gate`` runs it on each
-       routed subsystem netlist, whose link the harness reads from an RTL
-       copy beside it
+     - four frames with a map of one to three bursts of two T-CONTs, with
+       SDUs of up to 64 and 1,500 bytes, beside encrypted and clear XGEM
+       frames downstream (see XGEM decryption). It is short enough for a
+       netlist
 
 The rules that differ by PON mode and the serial-number pair are tested as
 below. The subsystem tests named run at the four shipped builds and check
@@ -635,71 +633,169 @@ XGEM decryption
 
 The decryption tests drive ``hbl_onu`` as the other subsystem tests do, and
 each runs at the four shipped builds (``_xgpon_w32``, ``_xgpon_w64``,
-``_xgspon_w32`` and ``_xgspon_w64``). The model's OLT side encrypts the
-payload it builds for each port, key index and key, with AES-128 and the
-counter mode written in ``dv/model/`` from FIPS PUB 197 and the
-specification, and the framing sublayer model predicts the clear payload,
-the drops, the counters and the interrupt status. Besides the checks of
-every subsystem test, each decryption test checks the following:
+``_xgspon_w32`` and ``_xgspon_w64``) with seed 1, the default of
+``dv/tests.list``. The model's OLT side encrypts the payload it builds for
+each port, key index and key, with AES-128 and the counter mode written in
+``dv/model/`` from FIPS PUB 197 and the specification, and the framing
+sublayer model predicts the clear payload, the drops, the counters and the
+interrupt status. Besides the checks of every subsystem test, each
+decryption test checks the following:
 
 * every beat at the XGEM stream port, decrypted or in clear, has the
   predicted data, TKEEP, TLAST and TUSER, the key index as received, and
   every byte that TKEEP does not keep is zero;
-* no beat of a dropped frame reaches the port;
+* no beat of a dropped frame reaches the port, and every frame that enters
+  the stage without reaching the port is one that the model drops or one
+  that a line reset caught in the stage;
+* every beat leaves the port exactly 12 cycles after it entered the stage,
+  with the same TKEEP and TLAST;
+* every beat that keeps a byte leaves the port 22 cycles after the payload
+  beat that brought its last word into the XGEM receiver, or later only
+  while the port carries another beat in every cycle between (the W = 64
+  output queue);
 * after a snapshot at the end, the seven decryption counters,
   ``XGEM_DELIVERED``, ``XGEM_ERRORED`` and ``IRQ_STATUS`` equal the model's.
 
-The key registers are written over APB while frames run. To know which
-frames a commit applies to, the testbench watches the key slots at the
-input of the stage (``u_xgtc.u_xgem_decrypt.key_slots``) for the cycle in
-which the commit reaches them. It reads no other internal signal.
+The testbench ``dv/onu/tb_onu.sv`` reads these signals inside ``hbl_onu``
+besides its ports. A gate-level build keeps only the link tap, which it
+reads from an RTL copy beside the netlist, as a netlist has no such
+hierarchy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - Signals
+     - Used for
+   * - link between the PHY and the framing sublayer
+     - ``grant_req``, ``grant_rsp`` and the upstream stream ``us_*`` of
+       ``hbl_onu``
+     - the descriptor, verdict and packet checks of every subsystem test
+   * - key slots at the stage's input
+     - ``u_xgtc.u_xgem_decrypt.key_slots``
+     - the cycle in which a commit or a clear reaches a slot, reported one
+       edge later, so that the model applies it to the same frames as the
+       stage
+   * - payload beats at the XGEM receiver's input
+     - ``u_xgtc.u_xgem_rx.pay_side``, ``pay_keep`` and the SFC of
+       ``u_xgtc.u_xgem_rx.frame``
+     - the latency from the receiver
+   * - beats at the stage's input
+     - ``u_xgtc.u_xgem_decrypt.s_tvalid``, ``s_tkeep``, ``s_tlast`` and
+       ``s_tuser``
+     - the latency in the stage, and the frames that it drops
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Stimulus
+     - Stimulus and checks
    * - ``onu_decrypt_line_rate_*``
-     - back-to-back encrypted XGEM frames of 0 to 4 payload bytes, with a
-       few of 16 and 17, on the ports of all four slots over whole XGTC
-       frames, none lost. A key is committed again and again until one
-       commit falls in the cycle of a first beat at the stage and another
-       in the cycle before one, and the key each frame took must pin the
-       stage's latency at 12 cycles. The latency of 22 cycles from the
-       receiver's input to the port is not measured.
+     - three XGTC frames of back-to-back encrypted XGEM frames of 0 to 4
+       payload bytes, one in 40 of 16 or 17, on two unicast and two broadcast
+       ports, so on all four slots, half of them on slot 0. Every frame sent
+       is decrypted and none is lost or dropped. In the second frame the key
+       of slot 0 is committed at varied times, up to 100 times, until one
+       commit falls in the cycle of a first beat at the stage and another in
+       the cycle before one. The key that each frame took must then pin the
+       stage's latency at exactly 12 cycles. The decrypted frames are written
+       to ``decrypt_line_rate_frames.txt``.
    * - ``onu_decrypt_long_*``
-     - encrypted frames of PLI up to 16,383, and XGEM headers in the last
-       full 16-byte blocks of the payload, where IFC is at its largest
+     - three XGTC frames, each filled with encrypted frames of PLI 16,000 to
+       16,383 (the first of 16,383) on a unicast and a broadcast port, then a
+       filler and a last frame that ends at the payload end. The last frame
+       has 1 to 8 bytes with its header in the 16-byte block of the largest
+       IFC that carries payload, 9 to 16 bytes, and 16,000 bytes in turn.
+       Every frame is decrypted. The decrypted frames are written to
+       ``decrypt_long_frames.txt``.
    * - ``onu_decrypt_random_*``
-     - 200 random frames that mix key indices 0 to 3, key types (none,
-       unicast, broadcast, reserved and the OR of two entries) and ports,
-       with one slot not valid, errored frames, and SFC values that have
-       bit 50 set and that cross the wraparound
+     - four XGTC frames with at least 200 XGEM frames at the stage, of 0 to
+       599 bytes with runs of 3 to 12 frames of 0 to 4 bytes, key index 0 to 3
+       at random and one in 16 idle. The Port-IDs have key type none (the OMCI
+       port), unicast (two), broadcast and reserved, one is in a unicast and a
+       broadcast entry (type 3) and one in a none and a unicast entry
+       (unicast). The OLT also encrypts for the ports that the ONU drops, and
+       one random slot is left not valid in the ONU. The second and fourth
+       frames each have two uncorrectable codewords inside XGEM frames, one
+       decrypted and one dropped where there are both. The SFC starts at 2^51
+       - 2, so two frames have bit 50 set and the third wraps to 0. The run
+       must give at least 25 frames decrypted, 10 in clear, 5 drops for key
+       index 3, 5 for the key type, 1 for a slot not valid, an errored frame
+       decrypted and frames decrypted on both sides of the wraparound. The
+       decrypted frames are written to ``decrypt_frames.txt``.
    * - ``onu_decrypt_keys_*``
-     - a new key for slot 0 while a long frame on it runs, slot 3 cleared
-       while one of its frames runs and then committed again, and slot 1
-       committed from the cleared staging register (a valid key of 0). Each
-       frame in flight at the first two changes must finish with the key
-       it took. Commits at varied times then continue until one is applied
-       in the cycle of a frame's first beat, which must use the slot's old
-       contents, and another in the cycle before one.
+     - one XGTC frame of at least eight frames of 8,000 to 11,999 bytes on
+       slots 0, 3, 1 and 2 in turn. In the middle of the second frame of each
+       slot, slots 0 and 1 get a new key and slots 3 and 2 are cleared, and
+       every frame in flight at these changes must finish with the key it
+       took. Two XGTC frames of mixed frames of every slot follow, on the
+       OLT's new keys, which slots 0, 2 and 3 receive in the middle of the
+       first. Slot 1 is then committed from the cleared staging register (a
+       valid key of 0), ``KEY_STATUS`` is read against the model, and exactly
+       12 slot changes must have been seen, the four loads included. In the
+       last frame, of frames of 0 to 8 bytes mostly on slot 0, slot 0 is
+       committed at varied times until the stage's latency is pinned at 12
+       cycles, as in ``onu_decrypt_line_rate``. The run must give 2 drops for
+       a cleared slot, a frame on the zero key and 2 frames decrypted with
+       each slot.
    * - ``onu_decrypt_drops_*``
-     - every drop cause (key index 3, key type none, key type reserved and
-       the OR of a unicast and a broadcast entry, a slot not valid) among
-       delivered and errored frames, with the counters snapshotted against
-       the frames seen at the port, so a dropped frame counts only as its
-       drop (AD-1), and XGEM_KEY_DROP raised and cleared
+     - two XGTC frames, each of three rounds of a frame of 0 to 1,499 bytes
+       for every key index on every port as far as they fit, shuffled, with
+       three uncorrectable codewords inside XGEM frames. The ports have key
+       type none, unicast (the OMCI port), broadcast and reserved, one is in a
+       unicast and a broadcast entry and one in a none and a broadcast entry,
+       and slots 1 and 2 are not valid in the ONU. A snapshot in the payload
+       of the second frame must give ``XGEM_DELIVERED``, ``XGEM_ERRORED`` and
+       the sum of the drop counters as counted at the port, give or take the
+       events within 2 cycles of the write (AD-1), with 10 packets and 10
+       drops before it at least, and the snapshot at the end must give them
+       exactly. XGEM_KEY_DROP must be set, drive ``irq`` when enabled and
+       clear. The run must give 6 drops for key index 3, 12 for the key type
+       (2 each for none, reserved and the OR of two entries), 4 for a slot not
+       valid, 6 frames decrypted, and errored frames both decrypted and
+       dropped.
    * - ``onu_decrypt_pli_*``
-     - encrypted frames of every PLI modulo 16 and of PLI 0, and a loss of
-       signal in the payload of a long encrypted frame, which ends it
-       truncated, with every byte that TKEEP does not keep zero (AD-2)
+     - nine XGTC frames on a unicast and a broadcast port. The first holds
+       three rounds of frames of every PLI modulo 16 (16k + r, k up to 9) and
+       one of PLI 0. A loss of signal of 300 words then falls a random
+       distance into an encrypted frame of 2,000 to 3,000 bytes, and a second
+       one on the codeword boundary just after the header of an encrypted
+       frame, so that one payload word of it arrives in XGS-PON and none in
+       XG-PON, each followed by three frames of small frames. The run must
+       give 2 frames of each PLI modulo 16 and 2 of PLI 0 decrypted to the
+       plaintext sent, 2 truncated encrypted frames, the second cut at its
+       boundary, and in XG-PON a truncated frame that ends in a beat that
+       keeps no byte (AD-2).
    * - ``onu_decrypt_resets_*``
-     - an APB reset alone in the payload of encrypted traffic, and a line
-       reset alone in an XGTC frame with no XGEM frame between encrypted
-       traffic, each followed by an access in the first cycle after it. The
-       APB reset must keep the slots, ``KEY_STATUS`` and the traffic. The
-       line reset must clear the slots (``KEY_STATUS`` 0), so that frames
-       are dropped as slot not valid until the keys are committed again.
+     - seven XGTC frames of encrypted frames of 0 to 399 bytes on a unicast
+       and a broadcast port. An APB reset alone of 1 to 40 APB cycles, at a
+       random point of the second half of the first frame while a packet
+       enters the stage, is followed by a read of ``KEY_STATUS`` in the first
+       cycle after it, which must give 0xF, and no slot may change through the
+       second frame. A line reset alone, after the middle of the third frame
+       while a packet enters the stage, is followed by the same read, which
+       must give 0 or PSLVERR. The packets of that frame that left before the
+       reset must be whole and in clear (10 at least, and one may be cut
+       short), and a packet in the stage must never leave. The PHY and the
+       table are configured again without keys, so the frames up to the fifth
+       are dropped as slot not valid (10 at least), and the keys are then
+       committed again (40 frames decrypted at least).
+   * - ``onu_gate_traffic_*``
+     - four XGTC frames, each with one XGEM frame on each key slot (key index
+       1 and 2 on a unicast and on a broadcast port), one in clear on one of
+       these ports, one in clear on a port with no key type, and 1 to 5 random
+       frames, a third of them of other ports, all of 0 to 64 bytes, a quarter
+       of them up to 2,000, shuffled. One frame is of PLI 0, on each slot in
+       turn. Upstream, a map of one to three bursts of two T-CONTs, with SDUs
+       of up to 64 and 1,500 bytes. Every XGEM frame for the ONU reaches the
+       port once with the plaintext sent, every encrypted one is decrypted,
+       and each slot decrypts 4 frames at least. Upstream it checks all that
+       the upstream tests above check, with 4 bursts sent and 4 SDUs rebuilt
+       at least. The four slots are loaded before the line starts. On a
+       netlist, which has no slot tap, the model takes the keys once
+       ``KEY_STATUS`` reads all four valid. ``make pnr-gate`` runs it on each
+       routed subsystem netlist, whose link the harness reads from an RTL copy
+       beside it.
 
 The AES-128 core and the counter mode are also checked apart from the
 model.
@@ -712,20 +808,30 @@ model.
      - What it checks
    * - AES-128 core testbench
      - ``aes128``
-     - the known-answer vectors of FIPS PUB 197, kept in
-       ``dv/tests/cases/``, then random keys and blocks with a new key in
-       every cycle, back to back and with gaps, each output 11 cycles after
-       its input and equal to the Python package cryptography's
+     - 5,190 blocks from ``dv/aes/gen_vectors.py`` with seed 1: the two known
+       answers of FIPS PUB 197 (Appendix C.1 and Appendix B), kept in
+       ``dv/tests/cases/``, back to back and each alone, all-zero and all-one
+       keys and blocks, one key held while the block changes and the reverse,
+       then random keys and blocks with a new key in every cycle, 1,500 back
+       to back, runs with 1 to 3 idle cycles before 10 %, 50 % and 90 % of the
+       blocks, and blocks alone. Each output comes 11 cycles after its input
+       and equals the Python package cryptography's, and no idle cycle gives
+       an output. A reset in a back-to-back run must flush the 11 blocks in
+       flight, and a block launched in the first cycle after it must come out.
    * - independent check
      - ``decrypted_cryptography``
-     - the Python package cryptography decrypts the model's ciphertexts of
-       every frame delivered decrypted by ``onu_decrypt_random_xgspon_w64``,
-       ``onu_decrypt_long_xgspon_w64`` and
-       ``onu_decrypt_line_rate_xgpon_w32``, forming the initial counter
-       block itself from the SFC and ``hdr_word`` and the later ones in its
-       own counter mode, and the result must equal the payload that
-       ``hbl_onu`` delivered. Each run's dump must hold exactly the frames
-       that the run counted decrypted at the port.
+     - the Python package cryptography decrypts the ciphertext of every frame
+       in the dumps ``decrypt_frames.txt`` of
+       ``onu_decrypt_random_xgspon_w64``, ``decrypt_long_frames.txt`` of
+       ``onu_decrypt_long_xgspon_w64`` and ``decrypt_line_rate_frames.txt`` of
+       ``onu_decrypt_line_rate_xgpon_w32``. It forms the initial counter block
+       itself from the SFC and ``hdr_word`` and the later ones in its own
+       counter mode, and the result must equal the payload that ``hbl_onu``
+       delivered. Each dump must hold exactly as many frames as the run's
+       ``xgtc.decrypt_slot_*`` bins count. ``make`` orders the check after
+       those runs and reads their dumps when their records passed. Otherwise
+       it runs each test itself, with the seed and arguments of its line in
+       ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -734,8 +840,9 @@ model.
      - Test
    * - frames of each key index 0 to 3 on ports of each key type, with
        every slot used
-     - ``onu_decrypt_random_*``, ``onu_decrypt_keys_*``,
-       ``onu_decrypt_line_rate_*``
+     - ``onu_decrypt_random_*``, ``onu_decrypt_drops_*``,
+       ``onu_decrypt_keys_*``, ``onu_decrypt_line_rate_*``,
+       ``onu_gate_traffic_*``
    * - each drop cause
      - ``onu_decrypt_drops_*``, ``onu_decrypt_random_*``
    * - a commit applied in the cycle of a frame's first beat
@@ -744,7 +851,12 @@ model.
        block, with a full and a partly kept beat
      - ``onu_decrypt_pli_*``, ``onu_decrypt_long_*``
    * - a beat of a decrypted frame that keeps no byte
-     - ``onu_decrypt_pli_*`` (PLI-0 frames)
+     - ``onu_decrypt_pli_*`` (PLI-0 frames and truncation),
+       ``onu_decrypt_line_rate_*`` and ``onu_gate_traffic_*`` (PLI-0 frames)
+   * - a truncated decrypted frame that ends in a beat that keeps no byte
+     - ``onu_decrypt_pli_xgpon_w32``, ``onu_decrypt_pli_xgpon_w64``
+   * - a line reset while a packet enters the stage
+     - ``onu_decrypt_resets_*``
 
 ``make formal`` proves that each keystream block that the stage launches
 meets exactly the beats of its 16-byte block of the payload, by k-induction
@@ -753,7 +865,8 @@ W = 32) and ``w64`` at XGS-PON, W = 64. In the proof the cipher is
 replaced by a stand-in of the core's latency that returns the counter block
 XORed with the key. The tasks ``bmc_w32`` and ``bmc_w64`` check the same
 properties by bounded model checking to depth 24 and are not part of ``make
-formal``.
+formal``. ``make formal`` also runs the properties as concurrent assertions
+in the simulator at both builds (``dv/formal/README.rst``).
 
 Unit testbenches and proofs
 ---------------------------
@@ -854,18 +967,23 @@ coverage, in the folder ``build/cov`` and in place of the runs without it.
 No test of the PHY's harness is marked, because the unit testbenches alone
 hit all but nine of the line and branch points that the whole set hits, and
 a coverage build of a harness costs far more than the runs on it. The
-subsystem top ``hbl_onu`` and the framing sublayer's top ``hbl_xgtc`` have
-no testbench of their own, so ``onu_us_budget_cut_xgspon_w64`` is marked.
-Its harness build instruments only the new RTL (``dv/coverage.vlt`` leaves
-the PHY's files out under ``HBL_COVERAGE_FRAMING_ONLY``, which
+subsystem top ``hbl_onu``, the framing sublayer's top ``hbl_xgtc`` and the
+decryption stage have no testbench of their own, so
+``onu_us_budget_cut_xgspon_w64``, ``onu_decrypt_drops_xgspon_w64``,
+``onu_decrypt_keys_xgspon_w64`` and ``onu_decrypt_resets_xgspon_w64`` are
+marked. Their harness build instruments only the new RTL
+(``dv/coverage.vlt`` leaves the PHY's files out under
+``HBL_COVERAGE_FRAMING_ONLY``, which
 ``dv/coverage.mk`` defines for the builds and tests named ``onu_*``), as
 the PHY is measured by its own testbenches. The other top-level tests of
 the list run without coverage and add their cover-point records only. The
 record ``coverage.result`` merges the data and passes when lines and
 branches of ``rtl/`` each reach 90 %, the same holds for the new RTL
-alone, and every cover-point bin of scope ``ci`` has a hit (below). The new
-RTL is every file of ``rtl/hbl_xgtc.f`` that is not in
-``rtl/hbl_onu_phy.f``, and ``rtl/hbl_onu.sv``, without the packages. A file
+alone and for each file of the decryption set (``hbl_aes128_sbox.sv``,
+``hbl_aes128_key_step.sv``, ``hbl_aes128_round.sv``, ``hbl_aes128.sv``,
+``hbl_xgem_decrypt.sv`` and ``hbl_xgtc_regs_keys.sv``), and every
+cover-point bin of scope ``ci`` has a hit (below). The new RTL is every
+file of ``rtl/hbl_xgtc.f`` that is not in ``rtl/hbl_onu_phy.f``, and ``rtl/hbl_onu.sv``, without the packages. A file
 of it with no point in the data fails the record, except
 ``hbl_xgtc.sv`` and ``hbl_xgtc_regs.sv``, which hold only instances and
 connections and no point. A run without data or record, or with one older
@@ -1055,25 +1173,34 @@ named are those whose runs hit the harness bins, from the CI set for scope
    * - framing sublayer: XGEM decryption, the key index and key type of
        every frame at the stage, the slots used, each drop cause, a commit
        in the cycle of a first beat, block starts with a full and a partly
-       kept beat, and a decrypted beat that keeps no byte
+       kept beat, a decrypted beat that keeps no byte, a truncated decrypted
+       frame that ends in such a beat, and a line reset with a packet
+       entering the stage
      - ``xgtc.key_index_*_type_*`` (0 to 3; none, unicast, broadcast,
        reserved), ``xgtc.decrypt_slot_*`` (0 to 3), ``xgtc.drop_key_*``
        (reserved, invalid, type_none, type_reserved, type_or),
        ``xgtc.key_commit_at_first_beat``, ``xgtc.block_start_w*_*`` (w32
-       and w64, full and partial), ``xgtc.decrypt_keep0_beat``, all
-       ``full``
-     - ``onu_decrypt_random_*`` (key index and type, slots, drops),
-       ``onu_decrypt_drops_*`` (drops), ``onu_decrypt_line_rate_*`` and
+       and w64, full and partial), ``xgtc.decrypt_keep0_beat``,
+       ``xgtc.decrypt_truncated_keep0``, ``xgtc.decrypt_reset_in_stage``,
+       all ``full``
+     - ``onu_decrypt_random_*`` and ``onu_decrypt_drops_*`` (key index and
+       type, slots, drops), ``onu_decrypt_line_rate_*`` and
        ``onu_decrypt_keys_*`` (slots, commit at a first beat),
        ``onu_decrypt_pli_*`` and ``onu_decrypt_long_*`` (block starts),
-       ``onu_decrypt_pli_*`` (beat that keeps no byte)
+       ``onu_decrypt_pli_*`` and ``onu_decrypt_line_rate_*`` (beat that
+       keeps no byte), ``onu_decrypt_pli_xgpon_w32`` and
+       ``onu_decrypt_pli_xgpon_w64`` (truncated frame ending in it),
+       ``onu_decrypt_resets_*`` (line reset)
      - ``OnuBench`` for each frame that the model predicts (key index and
        type, drops for the key type), from the port's counts at a line
        reset and at the end (slots, drops for key index 3 and for a slot
        not valid), and for each packet of key index 1 or 2 at the port
        (block starts, beats that keep no byte), ``onu_decrypt_line_rate``
        and ``onu_decrypt_keys`` once the stage's latency is pinned (commit
-       at a first beat)
+       at a first beat), the decryption tests' bench for each packet of key
+       index 1 or 2 whose last beat keeps no byte and whose frame has a
+       payload (truncated frame) and at a line reset while a packet enters
+       the stage's input (line reset)
 
 The tests named for the decryption bins are those whose stimulus is written
 to reach them. No record of ``make coverage`` with these bins is given yet.
@@ -1131,6 +1258,9 @@ comment that gives the reason:
    * - ``hbl_xgtc_us_framer_pkg.sv``
      - 55-66
      - mask-table function, run at elaboration only
+   * - ``hbl_aes128.sv``
+     - 28-36
+     - round-constant function, run at elaboration only
 
 The new RTL excludes only its elaboration-only functions. On the RTL of
 release 1.1 before the PON-mode rules, the CI set left six of its points
