@@ -490,8 +490,9 @@ well.
        for issued grants only. The source answers with the occupancy and
        back-to-back fragments within the budget, each with its descriptor
        on its first beat.
-     - ``onu_us_line_rate_*`` (the four builds, and at XGS-PON W = 64 also
-       eight allocations a burst): back-to-back 1- to 8-byte SDUs fill
+     - ``onu_us_line_rate_*`` (the four builds, and
+       ``onu_us_line_rate_chain_xgspon_w64`` with eight allocations a
+       burst): back-to-back 1- to 8-byte SDUs fill
        full-frame grants with the source at 40 cycles, no UNDERRUN, every
        SDU rebuilt. ``onu_us_line_rate_below_xgspon_w64`` runs one step
        below the stated ``ISSUE_LEAD``. The framer's own rate is measured
@@ -678,8 +679,8 @@ changed.
        downstream beside maps of one to three bursts, and SDUs upstream, all
        checked against the model, and ``make pnr-gate`` runs it through
        each routed subsystem netlist.
-     - ``onu_gate_traffic_xgpon_w32`` (RTL), ``make pnr-gate`` (no routed
-       netlist has run it yet)
+     - ``onu_gate_traffic_*`` (RTL, the four builds), ``make pnr-gate``
+       (no routed netlist has run it yet)
    * - RR-5
      - low
      - The port lists of both tops were written out in each build wrapper,
@@ -730,9 +731,10 @@ way, and the plan was changed for each case below.
        leaves the port, and a dropped frame raises only its drop event.
      - ``onu_decrypt_drops_*`` at the four builds, ``xgpon_w32``,
        ``xgpon_w64``, ``xgspon_w32`` and ``xgspon_w64`` (every drop cause
-       among delivered and errored frames, ``XGEM_DELIVERED`` and
-       ``XGEM_ERRORED`` snapshotted against the packets seen at the port),
-       and ``onu_decrypt_random_*`` (the counters against the model)
+       among delivered and errored frames, ``XGEM_DELIVERED``,
+       ``XGEM_ERRORED`` and the drop counters snapshotted in mid-traffic and
+       at the end against the packets seen at the port), and
+       ``onu_decrypt_random_*`` (the counters against the model)
    * - AD-2
      - medium
      - The whole beat was XORed with the keystream, so the bytes that TKEEP
@@ -744,6 +746,7 @@ way, and the plan was changed for each case below.
        that keeps no byte.
      - ``onu_decrypt_pli_*`` at the four builds, ``xgpon_w32``,
        ``xgpon_w64``, ``xgspon_w32`` and ``xgspon_w64`` (every PLI modulo
-       16, a truncated frame and PLI-0 frames, every byte outside TKEEP
-       zero), and ``make formal`` (the decryption tasks' ``a_data`` and
-       ``a_launch``)
+       16, PLI-0 frames and two truncated frames, one cut just after its
+       header, which in XG-PON ends in a TKEEP-0 beat, every byte outside
+       TKEEP zero), and ``make formal`` (the properties ``data`` and
+       ``launch`` of the records ``decrypt_w32`` and ``decrypt_w64``)
