@@ -639,7 +639,7 @@ each port, key index and key, with AES-128 and the counter mode written in
 ``dv/model/`` from FIPS PUB 197 and the specification, and the framing
 sublayer model predicts the clear payload, the drops, the counters and the
 interrupt status. Besides the checks of every subsystem test, each
-decryption test checks the following:
+``onu_decrypt_*`` test checks the following:
 
 * every beat at the XGEM stream port, decrypted or in clear, has the
   predicted data, TKEEP, TLAST and TUSER, the key index as received, and
@@ -717,12 +717,12 @@ hierarchy.
        (unicast). The OLT also encrypts for the ports that the ONU drops, and
        one random slot is left not valid in the ONU. The second and fourth
        frames each have two uncorrectable codewords inside XGEM frames, one
-       decrypted and one dropped where there are both. The SFC starts at 2^51
-       - 2, so two frames have bit 50 set and the third wraps to 0. The run
-       must give at least 25 frames decrypted, 10 in clear, 5 drops for key
-       index 3, 5 for the key type, 1 for a slot not valid, an errored frame
-       decrypted and frames decrypted on both sides of the wraparound. The
-       decrypted frames are written to ``decrypt_frames.txt``.
+       decrypted and one dropped where there are both. The SFC starts at
+       2^51 - 2, so two frames have bit 50 set and the third wraps to 0. The
+       run must give at least 25 frames decrypted, 10 in clear, 5 drops for
+       key index 3, 5 for the key type, 1 for a slot not valid, an errored
+       frame decrypted and frames decrypted on both sides of the wraparound.
+       The decrypted frames are written to ``decrypt_frames.txt``.
    * - ``onu_decrypt_keys_*``
      - one XGTC frame of at least eight frames of 8,000 to 11,999 bytes on
        slots 0, 3, 1 and 2 in turn. In the middle of the second frame of each
@@ -785,17 +785,17 @@ hierarchy.
        1 and 2 on a unicast and on a broadcast port), one in clear on one of
        these ports, one in clear on a port with no key type, and 1 to 5 random
        frames, a third of them of other ports, all of 0 to 64 bytes, a quarter
-       of them up to 2,000, shuffled. One frame is of PLI 0, on each slot in
-       turn. Upstream, a map of one to three bursts of two T-CONTs, with SDUs
-       of up to 64 and 1,500 bytes. Every XGEM frame for the ONU reaches the
-       port once with the plaintext sent, every encrypted one is decrypted,
-       and each slot decrypts 4 frames at least. Upstream it checks all that
-       the upstream tests above check, with 4 bursts sent and 4 SDUs rebuilt
-       at least. The four slots are loaded before the line starts. On a
-       netlist, which has no slot tap, the model takes the keys once
-       ``KEY_STATUS`` reads all four valid. ``make pnr-gate`` runs it on each
-       routed subsystem netlist, whose link the harness reads from an RTL copy
-       beside it.
+       of them up to 2,000, shuffled. The frame of one slot, another in each
+       XGTC frame, has PLI 0. Upstream, a map of one to three bursts of two
+       T-CONTs, with SDUs of up to 64 and 1,500 bytes. Every XGEM frame for
+       the ONU reaches the port once with the plaintext sent, every encrypted
+       one is decrypted, and each slot decrypts 4 frames at least. Upstream it
+       checks all that the upstream tests above check, with 4 bursts sent and
+       4 SDUs rebuilt at least. The four slots are loaded before the line
+       starts. On a netlist, which has no slot tap, the model takes the keys
+       once ``KEY_STATUS`` reads all four valid. ``make pnr-gate`` runs it on
+       each routed subsystem netlist, whose link the harness reads from an RTL
+       copy beside it.
 
 The AES-128 core and the counter mode are also checked apart from the
 model.
@@ -983,13 +983,14 @@ alone and for each file of the decryption set (``hbl_aes128_sbox.sv``,
 ``hbl_aes128_key_step.sv``, ``hbl_aes128_round.sv``, ``hbl_aes128.sv``,
 ``hbl_xgem_decrypt.sv`` and ``hbl_xgtc_regs_keys.sv``), and every
 cover-point bin of scope ``ci`` has a hit (below). The new RTL is every
-file of ``rtl/hbl_xgtc.f`` that is not in ``rtl/hbl_onu_phy.f``, and ``rtl/hbl_onu.sv``, without the packages. A file
-of it with no point in the data fails the record, except
-``hbl_xgtc.sv`` and ``hbl_xgtc_regs.sv``, which hold only instances and
-connections and no point. A run without data or record, or with one older
-than the run, fails the record. ``make test COVERAGE=1`` builds every
-Verilator run of the list with coverage instead, and ``make coverage`` does
-that in its own folder and leaves annotated sources there. The simulator
+file of ``rtl/hbl_xgtc.f`` that is not in ``rtl/hbl_onu_phy.f``, and
+``rtl/hbl_onu.sv``, without the packages. A file of it with no point in the
+data fails the record, except ``hbl_xgtc.sv`` and ``hbl_xgtc_regs.sv``,
+which hold only instances and connections and no point. A run without data
+or record, or with one older than the run, fails the record. ``make test
+COVERAGE=1`` builds every Verilator run of the list with coverage instead,
+and ``make coverage`` does that in its own folder and leaves annotated
+sources there. The simulator
 measures no coverage.
 
 Counted cover points
