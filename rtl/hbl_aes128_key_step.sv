@@ -1,12 +1,12 @@
 module hbl_aes128_key_step #(
-    parameter logic [7:0] ROUND_CONSTANT = 8'h01,
+    localparam int unsigned BYTE_BITS = 8,
+    parameter logic [BYTE_BITS-1:0] ROUND_CONSTANT = 8'h01,
     localparam int unsigned KEY_BITS = hbl_xgtc_pkg::AES_KEY_BITS
 ) (
     input  logic [KEY_BITS-1:0] key,
     output logic [KEY_BITS-1:0] next_key
 );
 
-  localparam int unsigned BYTE_BITS = 8;
   localparam int unsigned WORD_BYTES = 4;
   localparam int unsigned WORD_BITS = WORD_BYTES * BYTE_BITS;
   localparam int unsigned WORDS = KEY_BITS / WORD_BITS;
