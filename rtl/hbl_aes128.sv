@@ -19,6 +19,10 @@ module hbl_aes128 #(
   localparam int unsigned BYTE_BITS = 8;
   localparam logic [BYTE_BITS-1:0] AES_POLY_LOW = 8'h1b;
 
+  if (ROUNDS + 1 != LATENCY) begin : g_bad_latency
+    $error("the pipeline has one stage a round plus the initial key addition");
+  end
+
   typedef logic [BYTE_BITS-1:0] byte_t;
   typedef logic [BLOCK_BITS-1:0] block_t;
   typedef logic [KEY_BITS-1:0] key_t;
@@ -96,11 +100,6 @@ module hbl_aes128 #(
   assign out_block = state_q[ROUNDS];
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (ROUNDS + 1 == LATENCY)
-    else $fatal(1, "the pipeline has one stage a round plus the initial key addition");
-  end
-
   ap_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid))
   else $error("block valid unknown");
