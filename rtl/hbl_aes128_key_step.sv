@@ -21,12 +21,12 @@ module hbl_aes128_key_step #(
   assign rotated = {key[WORD_BITS-BYTE_BITS-1:0], key[WORD_BITS-1-:BYTE_BITS]};
 
   // SubWord
-  for (genvar i = 0; i < WORD_BYTES; i++) begin : g_sbox
-    hbl_aes128_sbox u_sbox (
-        .in_byte (rotated[BYTE_BITS*i+:BYTE_BITS]),
-        .out_byte(substituted[BYTE_BITS*i+:BYTE_BITS])
-    );
-  end
+  hbl_aes128_sbox #(
+      .LANES(WORD_BYTES)
+  ) u_sbox (
+      .in_bytes (rotated),
+      .out_bytes(substituted)
+  );
 
   // each new word is the old one plus the new word before it
   always_comb begin

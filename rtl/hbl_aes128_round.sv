@@ -45,12 +45,12 @@ module hbl_aes128_round #(
   logic [BLOCK_BITS-1:0] mixed;
 
   // SubBytes
-  for (genvar i = 0; i < BYTES; i++) begin : g_sbox
-    hbl_aes128_sbox u_sbox (
-        .in_byte (state[BLOCK_BITS-1-BYTE_BITS*i-:BYTE_BITS]),
-        .out_byte(substituted[BLOCK_BITS-1-BYTE_BITS*i-:BYTE_BITS])
-    );
-  end
+  hbl_aes128_sbox #(
+      .LANES(BYTES)
+  ) u_sbox (
+      .in_bytes (state),
+      .out_bytes(substituted)
+  );
 
   // ShiftRows, row r rotated left by r columns
   always_comb begin
