@@ -1,12 +1,12 @@
 module hbl_aes128_key_step #(
-    parameter logic [7:0] ROUND_CONSTANT = 8'h01,
+    localparam int unsigned BYTE_BITS = 8,
+    parameter logic [BYTE_BITS-1:0] ROUND_CONSTANT = 8'h01,
     localparam int unsigned KEY_BITS = hbl_xgtc_pkg::AES_KEY_BITS
 ) (
     input  logic [KEY_BITS-1:0] key,
     output logic [KEY_BITS-1:0] next_key
 );
 
-  localparam int unsigned BYTE_BITS = 8;
   localparam int unsigned WORD_BYTES = 4;
   localparam int unsigned WORD_BITS = WORD_BYTES * BYTE_BITS;
   localparam int unsigned WORDS = KEY_BITS / WORD_BITS;
@@ -21,12 +21,12 @@ module hbl_aes128_key_step #(
   assign rotated = {key[WORD_BITS-BYTE_BITS-1:0], key[WORD_BITS-1-:BYTE_BITS]};
 
   // SubWord
-  for (genvar i = 0; i < WORD_BYTES; i++) begin : g_sbox
-    hbl_aes128_sbox u_sbox (
-        .in_byte (rotated[BYTE_BITS*i+:BYTE_BITS]),
-        .out_byte(substituted[BYTE_BITS*i+:BYTE_BITS])
-    );
-  end
+  hbl_aes128_sbox #(
+      .LANES(WORD_BYTES)
+  ) u_sbox (
+      .in_bytes (rotated),
+      .out_bytes(substituted)
+  );
 
   // each new word is the old one plus the new word before it
   always_comb begin
