@@ -651,7 +651,10 @@ HBL_TEST(onu_decrypt_pli) {
   spec.xgem.push_back(env.xgem(ids[h.random_below(2)], 1 + unsigned(h.random_below(2)), 2000));
   space -= header_at + xgem_size(2000, xgspon) - header_bytes(0, 0);
   add_frames(env, spec, space, ids, [&h]() { return uint32_t(h.random_below(2000)); });
+  // the frames sent next can move the line's frame list, so the SFC is
+  // copied rather than read through the reference later
   const TxFrame& boundary_cut = env.send(spec);
+  const uint64_t boundary_sfc = boundary_cut.spec.sfc;
   const uint64_t boundary_word = env.bench.serdes.word_of(DecryptEnv::line_bit_of(boundary_cut, boundary)) + 1;
   small_frames();
 
@@ -679,7 +682,7 @@ HBL_TEST(onu_decrypt_pli) {
     for (const XgemRx& xgem : p.xgem) {
       if (!xgem.truncated || xgem.header.key_index == 0) continue;
       ++truncated;
-      at_boundary = at_boundary || (p.sfc == boundary_cut.spec.sfc && xgem.hdr_word == header_at / 4 &&
+      at_boundary = at_boundary || (p.sfc == boundary_sfc && xgem.hdr_word == header_at / 4 &&
                                     xgem.payload.size() == (xgspon ? 4u : 0u));
     }
   }
