@@ -300,6 +300,18 @@ commits given under CI time.
 | RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` also on its own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,133 of 1,140), 99.6 % of branch points (1,317 of 1,322); framing sublayer and `hbl_onu` 98.7 % (296 of 300) and 99.3 % (534 of 538); 361 of 361 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue), measured on release 1.0's RTL and not rerun on 1.0.1 | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
+### Release 1.1
+
+Release 1.1 was closed on the RTL of commit f166545, which is the RTL that
+its layouts were made from (commit d488ee0). Its final runs:
+
+| Run | Result | Measured by |
+|---|---|---|
+| every test of `dv/tests.list` in Verilator and the simulator | 908 passed, 1 failed: `us_random_xgpon_w32.poppy` reached its 1,800 s limit on a machine running three jobs beside two layouts, and passed in 308 s when run again alone | `make test-all JOBS=3` at f166545 |
+| line and branch coverage and cover points over every Verilator run of the list | passed: 99.7 % of line points (1,140 of 1,143), 99.7 % of branch points (1,322 of 1,326), framing sublayer and `hbl_onu` 99.0 % (297 of 300) and 99.3 % (534 of 538), 453 of 453 bins of scope `full`, 454 runs passed | `make coverage JOBS=2` at f166545 |
+| synthesis, layout and gate-level runs of both tops in the four builds | every layout routed with no router violation and no negative slack at WC and BC; every routed `hbl_onu_phy` netlist proved equal to its RTL; no answer from the equivalence check of the routed `hbl_onu` netlists (see below); `make pnr-gate` 8 of 8 records for each top | `make synth`, `make pnr`, `make pnr-gate` at d488ee0 |
+| `make ci`, two jobs on two cores | 652 passed, 1 failed (the planted-fault record, corrected after it) in 62.8 minutes | `.ci/run` at 6136fc7 |
+
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
 macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
 synthesis estimate after placement and clock tree. The macros are the RS
