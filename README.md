@@ -262,8 +262,8 @@ The tools, their versions and which one runs each step are described in
 
 ## Measured results
 
-The results below come from `make ci` and the make targets named, at the
-commits given under CI time.
+The results below come from `make ci` of this release's RTL and the make
+targets named.
 
 | Result | W = 32 | W = 64 | Measured by |
 |---|---|---|---|
@@ -280,7 +280,7 @@ commits given under CI time.
 | bit-slip lock, line reset in mid-traffic and a second bit-slip lock: sync at the second PSync, frames delivered, timestamps to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_lock_line_reset_% tod_slip_line_reset_%'` |
 | APB resets alone under downstream traffic, every beat equal to the model | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_apb_reset%'` |
 | grants on every frame across the SFC wraparound and a forward and a backward SFC jump, every burst exact | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='us_sfc_edges_%'` |
-| `ID` reads 0x4842 and release 1.1.0, `BUILD` the configuration, at the four builds tested, and the framing sublayer's `ID` 0x4858 and release 1.1.0 through `hbl_onu` | passed | passed | `make test ONLY='regs_id% onu_tables_%'` |
+| `ID` reads 0x4842 and release 1.2.0, `BUILD` the configuration, at the four builds tested, and the framing sublayer's `ID` 0x4858 and release 1.2.0 through `hbl_onu` | passed | passed | `make test ONLY='regs_id% onu_tables_%'` |
 | parameter-range minimum (XG-PON, W = 32, 4 grants, no delay frames, 2 profiles, PSync distance 0): lock from random offsets in both modes, frames with 16 errors in every codeword bit-identical, 300 random grants, a full queue, timestamp captures, random register accesses with the build's limits | passed: 283 of 283 random bursts and 5 of 5 queue-full bursts exact | | `make test ONLY='range_min_% regs_%_range_min.%'` |
 | parameter-range maximum (XGS-PON, W = 64, 64 grants, four delay frames, 8 profiles, PSync distance 4): the same, and a delay change with grants pending | | passed: 269 of 269 random bursts, 321 of 321 queue-full bursts and 138 of 138 bursts across delay changes exact | `make test ONLY='range_max_% regs_%_range_max.%'` |
 | framing sublayer downstream through `hbl_onu`: random frames with bit errors, every XGEM frame for the ONU delivered once and bit-identical, every PLOAM in the FIFO, every grant descriptor, drop and counter as the model's | passed, both builds, 80 frames each | passed, both builds, 80 frames each and 200 at XGS-PON | `make test ONLY='onu_ds_random_%'` |
@@ -292,12 +292,12 @@ commits given under CI time.
 | PON-mode rules through `hbl_onu`: every PLI modulo the alignment with 0x55 padding, headers up to the payload end and the XGS-PON trailer, PLI past the payload end, StartTime 0, 1 and 9,719 and GrantSize up to the largest the PHY takes with every burst to the bit | passed, both builds | passed, both builds | `make test ONLY='onu_ds_align_% onu_ds_tail_% onu_us_grant_edges_%'` |
 | start-reference grants at F - 1, F, F + 3,733 - 1 (XG-PON) or F + 14,930 - 1 (XGS-PON) and one past, and bursts past the upstream frame end to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='us_start_ref_limits_%'` |
 | the PHY's throughput (20 frames with 16 errors in every codeword), lock (eight random bit offsets in each mode, three decoys a frame, 20 frames of four to eight decoys) and timestamp targets through `hbl_onu`, checked at its ports and registers | passed, both builds | passed, both builds | `make test ONLY='onu_phy_targets_% onu_lock_% onu_decoys_% onu_tod_capture_%'` |
-| lock from every bit offset in both modes (32 or 64 syncs a run, each at the second PSync) and 200 frames of four to eight decoys through `hbl_onu`, run once by hand on this RTL with the lines of `onu_lock_offsets_*` and `onu_decoys_dense_*` set to every offset and 200 frames | passed, both builds; 200 frames at XG-PON: 10 locks, as the oracle, no counter past the oracle's | passed, both builds; 200 frames at XGS-PON: 10 locks, as the oracle, no counter past the oracle's | `make test ONLY='onu_lock_% onu_decoys_dense_%'` with those lines |
+| lock from every bit offset in both modes (32 or 64 syncs a run, each at the second PSync) and 200 frames of four to eight decoys through `hbl_onu`, run once by hand on this release's RTL with lines like those of `onu_lock_offsets_*` and `onu_decoys_dense_*` set to every offset and 200 frames | passed, both builds; 200 frames: 10 locks, as the oracle, no counter past the oracle's | passed, both builds; 200 frames: 10 locks, as the oracle, no counter past the oracle's | `make test ONLY='onu_lock_% onu_decoys_dense_%'` with those lines |
 | the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | exact for every issued burst: XG-PON 9,487 of 9,487, XGS-PON 9,490 of 9,490 (the rest rejected as LATE or OVERLAP, as predicted) | exact for every issued burst: XG-PON 9,487 of 9,487, XGS-PON 9,490 of 9,490 | `make test ONLY='onu_us_timing_%'` |
-| planted faults (the 125 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, 44 of them in the framing sublayer and the two tops, M130 to M153 drawn over the units changed in this release), each run against its test in the simulator (a unit testbench, or `onu_start_ref_xgspon_w64` or `onu_ds_hec_xgspon_w64` for the tops) | 118 killed, 5 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`, `M121.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` (the run of `make ci` of commit 6136fc7, with M87, M96 and M121 run again by `make build/mutants/<id>.result` after their corrections) |
+| planted faults (the 137 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, M154 to M165 drawn over the decryption units), each run against its test in the simulator (a unit testbench, or `onu_start_ref_xgspon_w64` or `onu_ds_hec_xgspon_w64` for the tops) | 130 killed, 5 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`, `M121.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` (in `make ci`) |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
-| RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` also on its own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,133 of 1,140), 99.6 % of branch points (1,317 of 1,322); framing sublayer and `hbl_onu` 98.7 % (296 of 300) and 99.3 % (534 of 538); 361 of 361 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
+| RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,197 of 1,204), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue), measured on release 1.0's RTL and not rerun on 1.0.1 | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
 
 ### Release 1.1
@@ -313,98 +313,104 @@ its layouts were made from (commit d488ee0). Its final runs:
 | `make ci`, two jobs on two cores | 652 passed, 1 failed (the planted-fault record, corrected after it) in 62.8 minutes | `.ci/run` at 6136fc7 |
 
 Synthesis at the ASAP7 slow corner (RVT cells, the 128x64 1R1W register-file
-macro, APB clock 100 MHz asynchronous to the line clock). The slack is the
-synthesis estimate after placement and clock tree. The macros are the RS
-delay buffer (1), the payload buffer (1 at W = 32, 2 at W = 64) and the
-grant queue (4).
+macro, APB clock 100 MHz asynchronous to the line clock), of the RTL of
+this release. The slack is the synthesis estimate after placement and
+clock tree. The macros are the RS delay buffer (1), the payload buffer (1
+at W = 32, 2 at W = 64) and the grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 86,190 | 17,178 | 15,079 | 6 | +24 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 114,258 | 19,000 | 19,064 | 7 | +1,242 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 83,295 | 17,059 | 14,793 | 6 | +84 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 111,503 | 18,875 | 18,703 | 7 | +910 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 86,020 | 17,178 | 15,071 | 6 | +24 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 114,432 | 19,000 | 19,076 | 7 | +1,296 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,220 | 17,059 | 14,770 | 6 | +76 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 111,220 | 18,875 | 18,678 | 7 | +1,110 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,631 | 3,409 | 1,728 | 3,477 |
-| frame synchronizer | 195 | 3,487 | 501 | 3,478 |
-| PSBd decoder | 725 | 4,058 | 828 | 4,120 |
-| descrambler | 2,253 | 5,237 | 2,035 | 5,287 |
-| RS decoder control | 1,729 | 4,908 | 1,700 | 5,042 |
-| RS syndromes | 1,890 | 4,772 | 1,798 | 5,041 |
-| RS key equation | 1,020 | 2,827 | 1,198 | 2,807 |
-| RS correction | 1,990 | 5,149 | 1,992 | 5,185 |
-| delivery | 2,020 | 4,764 | 1,907 | 4,801 |
-| statistics | 1,190 | 4,349 | 1,168 | 4,354 |
-| grant scheduler | 699 | 3,954 | 424 | 4,063 |
-| grant checks | 423 | 2,127 | 561 | 2,309 |
-| frame-time table | 1,104 | 4,317 | 1,309 | 4,512 |
-| grant responses | 1,578 | 4,786 | 1,566 | 4,813 |
-| burst builder | 1,329 | 4,039 | 1,343 | 4,535 |
-| payload buffer | 808 | 3,371 | 679 | 3,357 |
-| burst generator | 1,222 | 4,143 | 1,253 | 4,076 |
-| transmit output | 872 | 3,696 | 1,087 | 4,332 |
-| RS(248,232) encoder | 1,359 | 4,595 | 1,344 | 4,351 |
-| time of day | 719 | 3,808 | 653 | 3,872 |
-| profile registers | 2,125 | 5,189 | 2,206 | 5,316 |
-| registers, line side | 2,049 | 5,046 | 2,089 | 5,356 |
-| register port, line side | 1,971 | 5,085 | 1,853 | 5,236 |
-| interrupt status | 2,340 | 5,579 | 2,369 | 5,562 |
-| registers, APB side | 3,047 | 6,102 | 3,047 | 6,105 |
+| aligner | 1,637 | 3,573 | 1,740 | 3,539 |
+| frame synchronizer | 236 | 3,491 | 528 | 3,505 |
+| PSBd decoder | 639 | 4,066 | 844 | 4,055 |
+| descrambler | 2,029 | 5,233 | 2,042 | 5,321 |
+| RS decoder control | 1,701 | 5,059 | 1,785 | 4,787 |
+| RS syndromes | 1,865 | 5,024 | 1,979 | 4,870 |
+| RS key equation | 953 | 2,613 | 1,082 | 2,793 |
+| RS correction | 1,761 | 5,148 | 2,111 | 5,106 |
+| delivery | 1,943 | 4,795 | 1,948 | 4,756 |
+| statistics | 1,186 | 4,351 | 1,140 | 4,354 |
+| grant scheduler | 761 | 3,593 | 699 | 4,057 |
+| grant checks | 501 | 2,084 | 476 | 2,132 |
+| frame-time table | 1,102 | 4,348 | 1,287 | 4,487 |
+| grant responses | 1,567 | 4,762 | 1,582 | 4,819 |
+| burst builder | 1,292 | 4,098 | 1,352 | 4,543 |
+| payload buffer | 736 | 3,336 | 636 | 3,335 |
+| burst generator | 1,167 | 4,169 | 1,156 | 3,808 |
+| transmit output | 772 | 3,712 | 907 | 4,346 |
+| RS(248,232) encoder | 1,230 | 4,488 | 1,271 | 4,328 |
+| time of day | 700 | 3,854 | 710 | 3,870 |
+| profile registers | 2,146 | 5,137 | 2,123 | 5,130 |
+| registers, line side | 1,898 | 5,139 | 2,128 | 5,262 |
+| register port, line side | 1,920 | 5,129 | 1,660 | 5,203 |
+| interrupt status | 2,188 | 5,591 | 2,268 | 5,551 |
+| registers, APB side | 3,047 | 6,136 | 3,047 | 6,098 |
 
 At W = 32 the least slack with an ideal clock is in the frame synchronizer
-(its candidates into the state register, 195 ps in XG-PON) and the grant
-scheduler and its check unit (the checks into the burst register, 423 ps in
-XG-PON). The synthesis log reports that the same netlists built for speed
-rather than area would have about 1,450 ps more at W = 32. The estimate at
-XG-PON W = 32 is 24 ps, where the RTL of release 1.0.1 had 133 ps: the
-grant checks gained the start limit of the start reference, and the
-unchanged units moved by up to a few hundred ps between runs as well.
+(its candidates into the state register, 236 ps in XG-PON) and the grant
+checks (476 ps in XGS-PON). The estimate is smallest at XG-PON W = 32,
+24 ps, on the grant scheduler's flush into the check unit's burst register.
+The synthesis log reports that the same netlists built for speed rather
+than area would have about 1,450 ps more at W = 32, and the layouts meet
+the clock with about 800 ps at the slow corner.
 
 The subsystem `hbl_onu` (the PHY and the framing sublayer) is synthesized
 in the same way (`make synth`, records `build/synth/onu_<build>.result`).
 It holds the PHY's macros and six more: three for the bandwidth map's
 allocation queue and three for the framer's FIFO of the byte totals that
 wait for their burst's outcome. Every build meets the clock by the
-estimate, XG-PON at W = 32 by 33 ps (the grant scheduler's flush into the
-check unit's burst register) and XGS-PON at W = 32 by 98 ps. Synthesis for
-speed would have about 1,860 ps more at W = 32, and the layouts below meet
-the clock with more than 800 ps at the slow corner. The synthesis figures
-of both tops are of the RTL of commit d488ee0, which later commits do not
-change.
+estimate, XG-PON at W = 32 by 80 ps (the grant scheduler's flush into the
+check unit's burst register) and XGS-PON at W = 32 by 67 ps. Synthesis
+for speed would have about 1,800 ps more at W = 32.
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 164,334 | 38,904 | 29,291 | 12 | +33 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 197,000 | 41,923 | 34,001 | 13 | +1,288 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 162,638 | 38,860 | 29,038 | 12 | +98 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 195,900 | 41,889 | 33,827 | 13 | +992 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 212,690 | 45,281 | 36,245 | 12 | +80 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 246,766 | 48,726 | 41,137 | 13 | +1,321 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 209,785 | 45,237 | 35,992 | 12 | +67 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 243,932 | 48,692 | 40,841 | 13 | +1,250 ps | `make synth` |
+
+Against release 1.1 (164,334, 197,000, 162,638 and 195,900 cells; 29,291,
+34,001, 29,038 and 33,827 µm²), `hbl_onu` has 47,100 to 49,800 more cells
+and 6,950 to 7,140 µm² more area in the four builds, 24 % more at
+W = 32 and 21 % more at W = 64 (`make synth`). All of it but the 128 more pair
+bits of the bandwidth map's FIFO belongs to XGEM decryption: the AES-128
+pipeline, the stage's 12-cycle delay line and the four key slots.
 
 The worst path of each framing sublayer unit in `hbl_onu`, as the slack
 at its endpoints with an ideal clock, in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| frame parser | 1,999 | 4,924 | 1,790 | 5,039 |
-| PLOAM receive FIFO | 1,747 | 5,044 | 1,378 | 5,089 |
-| XGEM delineation | 871 | 4,103 | 826 | 4,073 |
-| XGEM receive | 954 | 3,777 | 1,164 | 3,745 |
-| bandwidth map | 534 | 3,768 | 541 | 3,625 |
-| grant descriptor and delay | 1,844 | 4,738 | 1,892 | 4,837 |
-| allocation queue | 504 | 3,748 | 455 | 3,603 |
-| upstream framer | 746 | 3,668 | 650 | 3,782 |
-| XGEM transmit | 702 | 4,064 | 780 | 3,970 |
-| PLOAM transmit FIFO and pairs | 859 | 4,166 | 999 | 3,918 |
-| framing tables | 2,078 | 5,161 | 1,843 | 5,327 |
-| framing counters | 1,576 | 4,913 | 1,640 | 4,869 |
-| framing registers, line side | 597 | 3,667 | 510 | 3,704 |
-| framing register port, line side | 2,587 | 5,798 | 2,577 | 5,800 |
-| framing interrupt status | 2,272 | 5,459 | 2,072 | 5,302 |
-| framing registers, APB side | 3,056 | 6,169 | 3,056 | 6,178 |
+| frame parser | 2,069 | 4,854 | 1,618 | 4,850 |
+| PLOAM receive FIFO | 1,978 | 5,013 | 1,906 | 4,923 |
+| XGEM delineation | 585 | 3,998 | 885 | 4,098 |
+| XGEM receive | 923 | 4,057 | 1,307 | 3,774 |
+| XGEM decryption | 1,693 | 5,049 | 1,752 | 5,026 |
+| AES-128 core | 591 | 3,815 | 602 | 3,925 |
+| key slots | 1,470 | 4,858 | 1,849 | 4,862 |
+| bandwidth map | 549 | 3,695 | 511 | 3,403 |
+| grant descriptor and delay | 1,825 | 4,901 | 1,839 | 4,772 |
+| allocation queue | 418 | 3,821 | 369 | 3,847 |
+| upstream framer | 687 | 3,853 | 726 | 3,798 |
+| XGEM transmit | 936 | 4,099 | 854 | 3,496 |
+| PLOAM transmit FIFO and pairs | 875 | 4,137 | 740 | 4,237 |
+| framing tables | 1,965 | 5,135 | 2,050 | 5,160 |
+| framing counters | 1,615 | 4,840 | 1,661 | 4,866 |
+| framing registers, line side | 484 | 3,502 | 492 | 3,634 |
+| framing register port, line side | 2,625 | 5,795 | 2,558 | 5,796 |
+| framing interrupt status | 2,229 | 5,241 | 2,403 | 5,585 |
+| framing registers, APB side | 3,055 | 6,104 | 3,055 | 6,097 |
 
 Each top is laid out whole in each build from one flow configuration
 (`syn/pnr/config.mk`, which takes the build) and the top's constraints
@@ -418,8 +424,21 @@ so that its 12 or 13 macros fit in that column. Slack and total negative
 slack are in ps, after extraction of the routed parasitics, and
 `syn/pnr/table.py` prints the tables from the records of `make pnr`.
 
-`hbl_onu_phy`, the RTL of commit d488ee0:
+`hbl_onu`, the RTL of this release:
 
+| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| XG-PON W = 32 | PASS | 270,955 | 45,281 | 12 | 201,570 | 20.4 % | 851.8 / 0.0 | 81.1 / 0.0 | 1,849.7 / 0.0 | 24.5 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w32` |
+| XGS-PON W = 32 | PASS | 271,544 | 45,237 | 12 | 200,196 | 20.5 % | 897.5 / 0.0 | 83.1 / 0.0 | 1,945.0 / 0.0 | 9.2 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w32` |
+| XG-PON W = 64 | PASS | 314,885 | 48,726 | 13 | 228,847 | 20.4 % | 3,077.9 / 0.0 | 69.7 / 0.0 | 3,642.6 / 0.0 | 25.1 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
+| XGS-PON W = 64 | PASS | 311,552 | 48,692 | 13 | 227,082 | 20.4 % | 3,240.3 / 0.0 | 63.7 / 0.0 | 3,611.0 / 0.0 | 17.7 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
+
+`hbl_onu_phy`, the RTL of commit d488ee0 (release 1.1), which differs from
+this release's PHY in the release number of its `ID` register only. Its
+layouts were not made again.
+
+| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | XG-PON W = 32 | PASS | 96,883 | 17,178 | 6 | 55,878 | 28.6 % | 897.7 / 0.0 | 52.0 / 0.0 | 1,628.3 / 0.0 | 16.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
@@ -427,67 +446,65 @@ slack are in ps, after extraction of the routed parasitics, and
 | XG-PON W = 64 | PASS | 127,885 | 19,000 | 7 | 76,337 | 26.4 % | 2,986.1 / 0.0 | 46.5 / 0.0 | 3,643.8 / 0.0 | 15.4 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
 | XGS-PON W = 64 | PASS | 125,526 | 18,875 | 7 | 74,867 | 26.5 % | 3,219.8 / 0.0 | 56.1 / 0.0 | 3,624.7 / 0.0 | 15.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
 
-`hbl_onu`, the same RTL:
-
-| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| XG-PON W = 32 | FAIL (no equivalence answer) | 215,061 | 38,904 | 12 | 162,971 | 20.5 % | 896.0 / 0.0 | 77.2 / 0.0 | 1,960.1 / 0.0 | 24.8 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w32` |
-| XGS-PON W = 32 | FAIL (no equivalence answer) | 213,766 | 38,860 | 12 | 161,595 | 20.5 % | 934.8 / 0.0 | 64.3 / 0.0 | 1,969.2 / 0.0 | 22.0 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w32` |
-| XG-PON W = 64 | FAIL (no equivalence answer) | 253,990 | 41,923 | 13 | 189,126 | 20.4 % | 3,119.2 / 0.0 | 73.5 / 0.0 | 3,655.9 / 0.0 | 14.3 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
-| XGS-PON W = 64 | FAIL (no equivalence answer) | 253,024 | 41,889 | 13 | 188,188 | 20.4 % | 3,029.7 / 0.0 | 77.7 / 0.0 | 3,633.4 / 0.0 | 20.0 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
-
 Every layout of both tops routes every net with no router violation and
-meets setup and hold at both corners. Each routed netlist of `hbl_onu_phy`
-is proved equal to its RTL. For `hbl_onu` the equivalence check gave no
-answer in any build, twice: once as the flow runs it (1,290 s to 1,433 s of
-its 1,800 s), and once more with the resets named and a budget of 3,600 s,
-when the search for a relation between the registers ran out after 3,249 s
-to 3,384 s. In every run one compare point stayed open, the read register
-of the bandwidth map's FIFO of pair banks (384 entries of one bit in flops),
-and no difference was found. The layouts of `hbl_onu` therefore count as
-not passed, and the known issues say so. `make pnr-gate` starts each routed
-netlist from unknown state, checks that every control output is known after
-reset, and runs one harness test through it: `irq` for the PHY (8 of 8
-records PASS) and `onu_gate_traffic` for `hbl_onu`, which delivers XGEM
-frames of enabled ports downstream and sends SDUs upstream, checked against
-the model. Every routed `hbl_onu` netlist passed both records (8 of 8),
-which is the netlists' independent check while the equivalence check has
-no answer. In the
-gate-level run of `hbl_onu` the netlist drives every port, and the link
-monitor taps that the upstream checks read inside the block come from an
-RTL copy of `hbl_onu` on the same inputs, as the flat netlist keeps no
-hierarchy. The flow pads hold to a margin of 20 ps (40 ps in `hbl_onu`) on
-the global route, which leaves at least 12 ps of hold slack at the fast
-corner after extraction, on top of the constraints' 20 ps hold
-uncertainty. Recovery and removal of every register on the synchronized
-line and APB resets are timed at both corners after placement (worst
-removal slack 21.1 ps at BC). The two stages of each reset synchronizer,
-which take the raw `rst_line_n` and `presetn`, stay untimed, because those
-resets are asserted asynchronously and released through the stages
-themselves. Each clock crossing (the held request bus of each register
-handshake and every synchronizer input) is bounded by a data-path-only
-maximum delay of one line period, the held response bus into `prdata` by
-one APB period, and the clock-stop force into `tx_en` is a false path, each
-with its reason in the constraints. The flow's KLayout step merges the
-GDS, in which each register-file macro, which has LEF and Liberty views
-only, is an empty cell. No sign-off DRC beyond the router's checks and no
-LVS are run, as the flow has none for this PDK.
+meets setup and hold at both corners, and each routed netlist is proved
+equal to its RTL: the `hbl_onu` netlists of this release in 152 s to 199 s
+of the check's 1,800 s, and those of `hbl_onu_phy` in release 1.1. In
+release 1.1 the check of the routed `hbl_onu` netlists gave no answer,
+with the read register of the bandwidth map's 384-entry FIFO of pair bits
+left open; the FIFO now has 512 entries, so that no read passes the end of
+its array, and the check proves every build. `make pnr-gate` starts each
+routed netlist from unknown state, checks that every control output is
+known after reset, and runs one harness test through it: `irq` for the
+PHY (8 of 8 records PASS in release 1.1) and `onu_gate_traffic` for
+`hbl_onu`, which delivers XGEM frames of enabled ports downstream, in clear
+and encrypted with each of the four key slots, and sends SDUs upstream,
+checked against the model. Every routed `hbl_onu` netlist of this release
+passed both records (8 of 8). In the gate-level run of `hbl_onu` the
+netlist drives every port, and the link monitor taps that the upstream
+checks read inside the block come from an RTL copy of `hbl_onu` on the
+same inputs, as the flat netlist keeps no hierarchy. The flow pads hold to
+a margin of 20 ps (40 ps in `hbl_onu`) on the global route, which leaves
+at least 9 ps of hold slack at the fast corner after extraction, on top of
+the constraints' 20 ps hold uncertainty. Recovery and removal of every
+register on the synchronized line and APB resets are timed at both corners
+after placement (worst removal slack 39.9 ps at BC in `hbl_onu`). The two
+stages of each reset synchronizer, which take the raw `rst_line_n` and
+`presetn`, stay untimed, because those resets are asserted asynchronously
+and released through the stages themselves. Each clock crossing (the held
+request bus of each register handshake and every synchronizer input) is
+bounded by a data-path-only maximum delay of one line period, the held
+response bus into `prdata` by one APB period, and the clock-stop force into
+`tx_en` is a false path, each with its reason in the constraints. The
+flow's KLayout step merges the GDS, in which each register-file macro,
+which has LEF and Liberty views only, is an empty cell. No sign-off DRC
+beyond the router's checks and no LVS are run, as the flow has none for
+this PDK.
 
 ### XGEM decryption
 
 The decryption checks are described in the test plan's XGEM decryption
-section. Their results on the merged RTL are not recorded here yet.
+section. The figures below come from the `make ci` run of this release's
+RTL (the runs at seed 1).
 
 | Result | W = 32 | W = 64 | Measured by |
 |---|---|---|---|
-| decryption through `hbl_onu` at the four builds (line rate, long frames, a random mix of keys and ports, key changes, drops, every PLI modulo 16, resets), every beat, counter and interrupt as the model's | not measured yet | not measured yet | `make test ONLY='onu_decrypt_%'` |
-| AES-128 core against the FIPS PUB 197 known answers and the cryptography package, a new block and key every cycle, each out after 11 cycles | not measured yet | | `make test ONLY='aes128.%'` |
-| payloads delivered by `onu_decrypt_random_xgspon_w64`, `onu_decrypt_long_xgspon_w64` and `onu_decrypt_line_rate_xgpon_w32` against the cryptography package's AES-128 counter mode | not measured yet | not measured yet | `make test ONLY='decrypted_cryptography.%'` |
-| every keystream block launched meets exactly the beats of its 16-byte block, k-induction of depth 24 | not measured yet | not measured yet | `make formal` |
+| back-to-back minimum encrypted XGEM frames over whole frames with key commits in mid-traffic, every frame decrypted and delivered, each beat exactly 12 cycles in the stage and 22 from the receiver | XG-PON 35,078 frames, XGS-PON 27,573, on all four slots, none lost | the same | `make test ONLY='onu_decrypt_line_rate_%'` |
+| frames up to PLI 16,383 with headers up to the end of the payload, IFC up to 8,463 | 29 frames, 405,947 bytes a build | the same | `make test ONLY='onu_decrypt_long_%'` |
+| 212 random frames mixing key indices, key types, ports, errored frames, SFC bit 50 set and SFC below 16: every delivered beat, drop, counter and interrupt as the model's | 38 decrypted, 53 in clear, 121 dropped (52 key index 3, 49 key type, 20 slot not valid) | the same | `make test ONLY='onu_decrypt_random_%'` |
+| key commits and clears with frames in flight and a commit in the cycle of a first beat | 9,029 to 10,234 frames decrypted, 31 dropped for a cleared slot, four changes with a frame in flight | the same | `make test ONLY='onu_decrypt_keys_%'` |
+| every drop cause, with the counters snapshotted in mid-traffic against the frames seen at the port | 90 dropped, 54 delivered, 3 errored, as the port saw them | the same | `make test ONLY='onu_decrypt_drops_%'` |
+| every PLI modulo 16, PLI 0, two truncated encrypted frames, unkept bytes zero | 5,049 to 5,118 frames; at XG-PON one truncated frame ends in a beat that keeps no byte | the same | `make test ONLY='onu_decrypt_pli_%'` |
+| line and APB resets alone in mid-traffic with packets in the stage, an access in the first cycle after each | passed | passed | `make test ONLY='onu_decrypt_resets_%'` |
+| AES-128 core against the FIPS-197 known answer and the cryptography package, a new block and key every cycle, each out after 11 cycles, a reset with the pipeline full | 5,179 blocks over 15,181 cycles | | `make test ONLY='aes128.%'` |
+| payloads delivered by `onu_decrypt_random_xgspon_w64`, `onu_decrypt_long_xgspon_w64` and `onu_decrypt_line_rate_xgpon_w32`, decrypted again from the model's ciphertext by the cryptography package's AES-128 counter mode | 35,078 frames (line rate, XG-PON) | 38 frames, 6,854 bytes (random) and 29 frames, 405,947 bytes (long), XGS-PON | `make test ONLY='decrypted_cryptography.%'` |
+| every keystream block launched meets exactly the beats of its 16-byte block of the same frame, and every beat, TKEEP and event at the port is a reference stage's, with a stand-in cipher, k-induction of depth 24, also as concurrent assertions in the simulator | proved (XG-PON, range minimum) | proved (XGS-PON) | `make formal` |
+| decryption cover points (key index against key type, slots, drop causes, a commit at a first beat, block starts at each width, a truncated frame ending in an empty beat, a line reset with a packet in the stage) | 33 of 33 bins hit in the coverage record of `make ci` | | `make ci` (record `build/cov/coverage.result`) |
 
-**Not measured yet.** Synthesis and layout figures of `hbl_onu` with XGEM
-decryption have not been measured. The `hbl_onu` figures above are of
-commit d488ee0, which has no decryption stage.
+A seed sweep of the decryption tests (seeds 2 to 17 at the four builds,
+about 400 runs in Verilator and 48 in the simulator at XGS-PON W = 64)
+found no fault in the RTL. It found one fault in `onu_decrypt_pli`, whose
+check kept a reference into the list of frames sent, and that is mended.
 
 Tests are listed in `dv/tests.list`, one line each, and `make test
 ONLY='name.%'` runs a subset. `make synth`, `make mutants`, `make formal`
@@ -584,11 +601,6 @@ form the tail of the run.
 
 ## Known issues
 
-- Release 1.1 is not closed yet. On its RTL `make synth`, `make pnr` and
-  `make pnr-gate` of both tops have run (the equivalence checks of
-  `hbl_onu`'s layouts have no answer, below), and `make ci`, but `make
-  coverage` over the whole list and `make test-all` in full have not been
-  run.
 - The two-job CI run is expected to take about 67 minutes, over its
   target of 60 (see CI time). It needs about 800 CPU-seconds less. The
   parameter-range harness builds could reuse the compiled sources of the
@@ -722,7 +734,8 @@ form the tail of the run.
   measured results). The throughput target is checked through the framing
   sublayer's acceptance of every frame and the PHY's counters
   (`onu_phy_targets_*`).
-- The gate-level test of `hbl_onu` is `onu_gate_traffic` (four frames).
+- The gate-level test of `hbl_onu` is `onu_gate_traffic` (four frames,
+  with XGEM frames in clear and encrypted on each of the four key slots).
   The link monitor taps of a gate-level run come from an RTL copy of
   `hbl_onu` beside the netlist, which the upstream checks read, as the
   flat netlist keeps no hierarchy.
@@ -735,18 +748,13 @@ form the tail of the run.
   outcome, and the burst of that allocation can underrun. The bound asked for, no wait in any
   allowed traffic, is not met, because it would take 32 Q totals
   (12,288 in the shipped builds, 96 register-file macros).
-- Synthesis estimates `hbl_onu` at W = 32 with 33 ps (XG-PON, the grant
-  scheduler's flush into the check unit's burst register) and 98 ps
+- Synthesis estimates `hbl_onu` at W = 32 with 80 ps (XG-PON, the grant
+  scheduler's flush into the check unit's burst register) and 67 ps
   (XGS-PON), and `hbl_onu_phy` at XG-PON W = 32 with 24 ps. The layouts
   meet the clock with more than 800 ps there, and no retiming was made.
-- The equivalence check of the routed `hbl_onu` netlists gives no answer in
-  any build after two attempts (the flow's run with a budget of 1,800 s,
-  then a run with the resets named and 3,600 s): one compare point, the
-  read register of the bandwidth map's FIFO of pair banks (a 384 x 1 array
-  in flops), stays open, and no difference is found. The routed netlists
-  pass `make pnr-gate`. Keeping the pair in the rows of the allocation
-  queue, or resetting the FIFO's storage, would give the check a simpler
-  relation, and neither was tried.
+- The layouts of `hbl_onu_phy` were not made again for release 1.2, whose
+  PHY differs from release 1.1's in the release number of its `ID`
+  register only. Its synthesis figures are of this release's RTL.
 - The moved start of a `start_ref` grant is tested against the minimum
   burst spacing to the word, not to the bit.
 - The rules of the framing sublayer that differ by PON mode name the
@@ -774,12 +782,9 @@ form the tail of the run.
   received. The bitwise OR of the key types of several entries for one
   Port-ID, which drops the encrypted frames of a port with both a unicast
   and a broadcast entry, is the block's own rule.
-- The XGEM stream's latency of 22 cycles is not measured end to end.
-  `onu_decrypt_line_rate_*` pins the decryption stage's 12 cycles through
-  the key that each frame took around a commit. `onu_decrypt_pli_*` cuts one
-  encrypted frame by a loss of signal but does not aim at a truncated frame
-  whose last beat keeps no byte. The decryption cover points have scope
-  `full` and are counted only by `make coverage`.
+- A truncated encrypted frame whose last beat keeps no byte is reached only
+  at XG-PON (`onu_decrypt_pli_xgpon_*`, once a run), where a header can end
+  on a codeword boundary. At XGS-PON no test produces one.
 - The 8-byte XGEM alignment of XGS-PON is taken from the XGS-PON test
   vectors of a public implementation (the PON tests of intel-ipsec-mb), not
   from the recommendation's text.
