@@ -680,7 +680,8 @@ changed.
        checked against the model, and ``make pnr-gate`` runs it through
        each routed subsystem netlist.
      - ``onu_gate_traffic_*`` (RTL, the four builds), ``make pnr-gate``
-       (no routed netlist has run it yet)
+       (every routed ``hbl_onu`` netlist, with encrypted XGEM frames on the
+       four key slots)
    * - RR-5
      - low
      - The port lists of both tops were written out in each build wrapper,
