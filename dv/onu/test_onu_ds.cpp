@@ -48,6 +48,33 @@ std::vector<uint32_t> random_alloc_table(Harness& h, OnuConfig& config, unsigned
   return ids;
 }
 
+// A codeword wholly inside the payload of a listed frame of an enabled port
+// that delineation reaches, so that the frame is delivered errored. No
+// header up to that frame's own may have three flips or a word in one of the
+// `heavy` codewords. Returns 0 when the frame has no such codeword.
+unsigned payload_codeword(Harness& h, const OnuBench& bench, const XgtcFrameSpec& spec, const XgtcFrame& frame,
+                          const std::vector<unsigned>& heavy) {
+  auto is_heavy = [&heavy](unsigned cw) { return std::find(heavy.begin(), heavy.end(), cw) != heavy.end(); };
+  auto enabled = [&bench](uint32_t port_id) {
+    for (const PortEntry& entry : bench.config.ports) {
+      if (entry.valid && entry.port_id == port_id) return true;
+    }
+    return false;
+  };
+  if (__builtin_popcount(spec.hlend_flip) >= 3) return 0;
+
+  std::vector<unsigned> choices;
+  for (const PlacedXgem& placed : frame.xgem) {
+    const uint32_t first = placed.offset + kXgemHeaderBytes;
+    const bool header_lost = is_heavy(placed.offset / kRsK) || is_heavy((first - 1) / kRsK);
+    if (header_lost || __builtin_popcountll(placed.flip) >= 3) break;
+    if (placed.filler || !enabled(placed.header.port_id)) continue;
+    const unsigned cw = (first + kRsK - 1) / kRsK;
+    if ((cw + 1) * kRsK <= first + uint32_t(placed.sdu.size()) && !is_heavy(cw)) choices.push_back(cw);
+  }
+  return choices.empty() ? 0 : choices[size_t(h.random_below(choices.size()))];
+}
+
 }  // namespace
 
 // Random frames with bit errors, header flips and uncorrectable codewords.
@@ -97,8 +124,19 @@ HBL_TEST(onu_ds_random) {
       while (__builtin_popcountll(flip) < 3) flip |= uint64_t(1) << h.random_below(64);
     }
     const XgtcFrame frame = build_frame(spec);
-    const unsigned heavy = h.random_below(6) == 0 ? 1 + unsigned(h.random_below(3)) : 0;
-    bench.send(frame, bench.random_codewords(heavy));
+    unsigned heavy = h.random_below(6) == 0 ? 1 + unsigned(h.random_below(3)) : 0;
+
+    // Uniform draws mostly land in idle fill or on headers, and at some
+    // seeds none reaches a delivered frame. Every 16th frame gets one heavy
+    // codeword at least, and the first of every frame goes into a delivered
+    // payload.
+    if (i % 16 == 9) heavy = std::max(heavy, 1u);
+    std::vector<unsigned> codewords = bench.random_codewords(heavy);
+    if (!codewords.empty()) {
+      const unsigned inside = payload_codeword(h, bench, spec, frame, {codewords.begin() + 1, codewords.end()});
+      if (inside != 0) codewords[0] = inside;
+    }
+    bench.send(frame, codewords);
   }
 
   bench.start();
