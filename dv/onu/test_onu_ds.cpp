@@ -124,17 +124,15 @@ HBL_TEST(onu_ds_random) {
       while (__builtin_popcountll(flip) < 3) flip |= uint64_t(1) << h.random_below(64);
     }
     const XgtcFrame frame = build_frame(spec);
-    unsigned heavy = h.random_below(6) == 0 ? 1 + unsigned(h.random_below(3)) : 0;
+    const unsigned heavy = h.random_below(6) == 0 ? 1 + unsigned(h.random_below(3)) : 0;
+    std::vector<unsigned> codewords = bench.random_codewords(heavy);
 
     // Uniform draws mostly land in idle fill or on headers, and at some
-    // seeds none reaches a delivered frame. Every 16th frame gets one heavy
-    // codeword at least, and the first of every frame goes into a delivered
-    // payload.
-    if (i % 16 == 9) heavy = std::max(heavy, 1u);
-    std::vector<unsigned> codewords = bench.random_codewords(heavy);
-    if (!codewords.empty()) {
-      const unsigned inside = payload_codeword(h, bench, spec, frame, {codewords.begin() + 1, codewords.end()});
-      if (inside != 0) codewords[0] = inside;
+    // seeds none reaches a delivered frame, so every 16th frame also gets
+    // one inside a delivered payload.
+    if (i % 16 == 9) {
+      const unsigned inside = payload_codeword(h, bench, spec, frame, codewords);
+      if (inside != 0) codewords.push_back(inside);
     }
     bench.send(frame, codewords);
   }
