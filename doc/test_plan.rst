@@ -365,8 +365,9 @@ middle it is written carries no PLOAM message and only idle XGEM frames.
        and 12 at each range build): up to 40 allocation structures, 4 PLOAM
        messages and 200 XGEM frames of up to 2,000 bytes, runs of 0- to
        4-byte frames, nonzero padding, headers and structures with 1 to 3
-       flips, uncorrectable codewords in one frame of six, and a bit-error
-       rate of 10^-5; the FIFO is read in every frame. The Alloc-ID table
+       flips, uncorrectable codewords in one frame of six and one more
+       inside the payload of a delivered frame in every sixteenth frame,
+       and a bit-error rate of 10^-5; the FIFO is read in every frame. The Alloc-ID table
        holds the broadcast Alloc-ID with ``random_delay`` and one Alloc-ID
        in two entries with different ``random_delay`` flags, the FEC flags
        and the committed serial-number pairs are random, and chains, orphans
