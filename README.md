@@ -207,8 +207,9 @@ the two parameter-range configurations, for `hbl_onu_phy` and for
 top-level tests and model checks), `make elab` (synthesis read of each
 configuration, checking for latches, loops and undriven or multiply driven
 nets), `make formal` (the proofs of the frame synchronizer, the grant
-scheduler, XGEM delineation and the framing sublayer's allocation lists and
-packet lengths, and the same properties in the simulator), the coverage record
+scheduler, XGEM delineation, the framing sublayer's allocation lists and
+packet lengths and the decryption stage's keystream, and the same
+properties in the simulator), the coverage record
 and `make mutants`, and ends with a line `N passed, N failed`. Verilator
 runs every test in `dv/tests.list`, including the top-level tests of the
 parameter-range configurations. The simulator runs every unit testbench
@@ -235,7 +236,8 @@ sublayer's files only, and the others named there run plain. Like every
 harness run, they count the cover points of the test plan, listed with
 their scope in `dv/cover_points.list`. The coverage record fails on a
 figure below 90 %, for the whole RTL or for the RTL of the framing
-sublayer and `hbl_onu` on its own, or on a bin of its scope with no hit.
+sublayer and `hbl_onu` or for that of decryption on its own, or on a bin
+of its scope with no hit.
 `make mutants` applies each planted fault to a copy and runs its test in
 the simulator (a unit testbench, or a subsystem test for a fault in the
 two tops), which tells sources it refuses from a failed run, and in CI each
@@ -298,7 +300,7 @@ targets named.
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
 | RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,197 of 1,204), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
-| the same over every Verilator run of `dv/tests.list` (252 runs: 251 passed, and `ds_los_at_psync_w32` failed as a known issue), measured on release 1.0's RTL and not rerun on 1.0.1 | 99.9 % of line points (837 of 838), 100 % of branch points (778 of 778), 411 of 411 bins of scope `full` | | `make coverage` (record `build/coverage/coverage.result`) |
+| the same over every Verilator run of `dv/tests.list` (485 runs, all passed), with every cover-point bin of scope `full` or `ci` | 99.8 % of line points (1,204 of 1,207), 99.7 % of branch points (1,394 of 1,398); framing sublayer and `hbl_onu` 99.2 % (361 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 486 of 486 bins | | `make coverage JOBS=2` at fa0d82d (record `build/coverage/coverage.result`) |
 
 ### Release 1.1
 
@@ -514,40 +516,40 @@ and `make coverage` can also be run on their own.
 
 A two-job run of `.ci/run` (a clean clone, `CI=true`, an empty `HOME`, no
 compiler cache carried over, `JOBS=2`, pinned to two cores with `taskset`)
-of commit 6136fc7 took 62.8 minutes (3,767 s) and ended with 652 passed
-and 1 failed. The failed record was the planted faults', whose three
-equivalence and test rows were corrected in later commits (see Known
-issues). For its first half hour the other six cores ran the subsystem's
-equivalence checks and gate-level runs, which makes a run on the same two
-cores take up to a third more processor time, so the figure is an upper
-bound for an idle machine, not a measurement of one. Both job slots are
-busy from the first minute to the last, so a run takes half its processor
-time, and its tail is the equivalence proofs of the planted faults that
-survive their test (M32 alone may take up to its 900 s limit).
+of commit fa0d82d, this release's RTL, took 77.1 minutes (4,624 s) and
+ended with 698 passed and 0 failed. The other six cores ran this release's
+coverage over the whole list and `make test-all` for the whole run, so the
+figure is an upper bound for an otherwise idle machine, not a measurement
+of one. Later commits change the stimulus of `onu_ds_random` and
+documents only. No eight-core run of this commit was made. Both job slots
+are busy from the first minute to the last, so a run takes half its
+processor time. Release 1.1's runs took 61.4 minutes (commit b800430, idle
+machine) and 62.8 minutes (commit 6136fc7, loaded as above).
 
-Release 1.1's first measurement, of commit b800430 on an otherwise idle
-machine, took 61.4 minutes (3,685 s). A two-job run of commit b4afe4d, a
-few commits later, took 59.7 minutes (3,584 s). Its processor times, read
-from the `times` line that every test, harness, proof, lint, elaboration
-and planted-fault log ends with, are about 7,000 CPU-seconds:
+The processor times, read from the `times` line that every test, harness,
+proof, lint, elaboration and planted-fault log ends with, are about 9,300
+CPU-seconds:
 
 | Checks | Records | CPU-seconds |
 |---|---|---|
-| Verilator top-level runs of `hbl_onu_phy` | 234 | 1,461 |
-| Verilator top-level runs of `hbl_onu` | 141 | 1,751 |
-| Verilator harness builds | 12 | 927 |
-| Unit testbenches in Verilator, built with coverage | 50 | 674 |
-| Simulator top-level runs | 78 | 830 |
-| Simulator harness builds | 6 | 210 |
-| Unit testbenches in the simulator | 50 | 123 |
-| Coverage harness build and its run | 1 | 78 |
-| Planted faults with their equivalence proofs | 106 | about 475 |
-| Proofs | 34 | about 290 |
-| Model checks, lint and elaboration | 39 | about 170 |
+| Verilator top-level runs of `hbl_onu` | 186 | 2,281 |
+| Verilator top-level runs of `hbl_onu_phy` | 236 | 1,468 |
+| Proofs and their simulator records | 40 | 1,257 |
+| Harness builds (Verilator and simulator) | 18 | 1,103 |
+| Unit testbenches and `line` tests built with coverage, and the coverage harness | 64 | 1,104 |
+| Planted faults with their equivalence proofs | 280 | 913 |
+| Simulator top-level runs | 72 | 921 |
+| Unit testbenches in the simulator | 59 | 59 |
+| Model checks, lint and elaboration | 40 | 164 |
 
-The figure of about 18,000 CPU-seconds given before came from an
-eight-core run on a shared machine and cannot hold for a run of about an
-hour on two cores.
+That is about 2,300 more than the 7,000 of release 1.1's run of commit
+b4afe4d on a quieter machine. The growth comes from the decryption tests,
+proofs, coverage runs and planted faults, from the AES pipeline in every
+`hbl_onu` run and harness build, and in part from the load. The AES S-box is written
+bit-sliced across the bytes of a round, so that Verilator evaluates each
+gate once for all of them. That cut the core's generated model from 7.9 MB
+to 2.9 MB of C++ and each `hbl_onu` run by 27 % to 33 % (`onu_ds_hec`,
+`onu_us_timing`), with the same gates for every byte.
 
 The cuts in place keep every check: the coverage runs leave the
 Galois-field counters of the packages uninstrumented, the unit testbenches
@@ -560,62 +562,37 @@ the `ds_uncorrectable` run of the test list, and the harness sources that
 name no simulator are compiled once by `dv/top/top.mk` and linked by both
 runners: the model sources once for every build at -O2 (`MODEL_OPT`), and
 the tests, environments and cover points once per build at -O1
-(`HARNESS_OPT`), while the generated model stays at -O2. The simulator's
-harness builds then take about 4 s each in place of 30 s to 50 s.
-Link-time optimization of the generated model with the Verilator runtime
-made the runs 9 % faster but each harness build 23 s to 37 s longer, more
-than it saved over the twelve builds, so it is not used.
-
-A testbench's generated input is made once per goal for each generator
-and seed, in `build/vectors`, and every run that names them reads it there,
-in both runners and in the planted faults' copies. The generators are
-deterministic for a given seed, and each run of the `xgem_rx` testbench
-used to spend about 20 s writing the same input for all four builds. The
-Verilator runtime of the harness builds is compiled at -O3
-(`RUNTIME_OPT`), because every assertion queries it for its control state
-twice a cycle, and a PHY run then takes 4.5 % less time. Compiling the
-generated model at -O1 instead would save about 16 s of each build but
-made the runs 16 % slower, and at -O3 the runs were no faster. The
-harness's accessors of the build limits are defined in `harness.cpp`, so
-all but five of the harness's own sources compile the same in a
-parameter-range build as in the shipped build of its top, and the compiler
-cache gives them.
-
-After AES-128 decryption was added, a three-job run of `make ci` of
-commit 520d1da on a loaded machine read about 8,200 CPU-seconds from the
-`times` lines, against about 7,500 before. The growth comes mostly from the
-hbl_onu harness runs, in which the ten AES rounds take about 28 % of the
-run time (measured with perf on `onu_ds_hec` and `onu_us_timing`), from the
-decryption proofs (`decrypt_w32` 234 s, `decrypt_w64` 306 s) and from the
-larger hbl_onu harness builds. A list schedule of these times on two job
-slots in make's order ends at about 67 minutes, with both slots busy to the
-end, so the run is bound by its processor time and not by its order.
-
-The equivalence proofs of the surviving planted faults now run apart from
-their rows, as the records `build/mutants/proof/ID.proof`, and make ci
-starts them right after the harness builds. A row whose test passes takes
-the proof's record when it names the same sources, and runs the proof
-itself otherwise. The decryption proofs come first among the formal tasks.
-Neither change lowers the processor time, but a slow proof can no longer
-form the tail of the run.
+(`HARNESS_OPT`), while the generated model stays at -O2. A testbench's
+generated input is made once per goal for each generator and seed, in
+`build/vectors`. The Verilator runtime of the harness builds is compiled at
+-O3 (`RUNTIME_OPT`), because every assertion queries it for its control
+state twice a cycle. The equivalence proofs of the surviving planted faults
+run apart from their rows, as the records `build/mutants/proof/ID.proof`,
+right after the harness builds, and the decryption proofs come first among
+the formal tasks, so that no slow proof forms the tail of the run.
+Link-time optimization of the generated model and compiling it at -O1 or
+-O3 were measured and cost more than they saved.
 
 ## Known issues
 
-- The two-job CI run is expected to take about 67 minutes, over its
-  target of 60 (see CI time). It needs about 800 CPU-seconds less. The
+- The two-job CI run misses its target of 60 minutes: 77.1 minutes for
+  this release's RTL, measured with the other six cores loaded (see CI
+  time), after two attempts at the target in this release (the harness
+  compiled once for both runners, and the bit-sliced AES S-box). It needs
+  about 2,000 CPU-seconds less. The largest cut left that keeps every check
+  in CI at one build of each kind would move the `hbl_onu` Verilator runs
+  of kinds run at all four builds to `make test-all` at two of them (about
+  1,100 CPU-seconds), which drops builds from CI and was not made. The
   parameter-range harness builds could reuse the compiled sources of the
-  shipped build of their width if the harness took the configuration at run
-  time (about 40 CPU-seconds), and the compiler cache costs about 8 % of
-  every compile of a generated model, which never hits. The rest would have
-  to come from the runs of hbl_onu, whose AES rounds are evaluated in every
-  cycle, or from moving tests to `make test-all`.
+  shipped build of their width if the harness took the configuration at
+  run time (about 40 CPU-seconds).
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
-  `make coverage`, which is not part of CI. Under coverage, on six cores
-  beside a two-job CI run, the four 200-frame decoy tests took 653 s to
-  764 s of their 900 s limit, and the 10,000-grant tests up to 1,043 s of
-  their 1,800 s, in a run of 4,342 s.
+  `make coverage`, which is not part of CI. Its run of this release, on six
+  cores beside a two-job CI run, took 4,597 s, the longest tests 106 s to
+  112 s (200-frame decoys, limit 900 s) and 209 s to 398 s (10,000-grant
+  tests, limit 1,200 s or 1,800 s).
 - The grant scheduler is proved in the four-grant build and in the same
   build with one delay frame. The shipped builds hold 160 grants (32 grants
   for each of five frames) in register-file macros, which are beyond a
