@@ -295,7 +295,7 @@ targets named.
 | start-reference grants at F - 1, F, F + 3,733 - 1 (XG-PON) or F + 14,930 - 1 (XGS-PON) and one past, and bursts past the upstream frame end to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='us_start_ref_limits_%'` |
 | the PHY's throughput (20 frames with 16 errors in every codeword), lock (eight random bit offsets in each mode, three decoys a frame, 20 frames of four to eight decoys) and timestamp targets through `hbl_onu`, checked at its ports and registers | passed, both builds | passed, both builds | `make test ONLY='onu_phy_targets_% onu_lock_% onu_decoys_% onu_tod_capture_%'` |
 | lock from every bit offset in both modes (32 or 64 syncs a run, each at the second PSync) and 200 frames of four to eight decoys through `hbl_onu`, run once by hand on this release's RTL with lines like those of `onu_lock_offsets_*` and `onu_decoys_dense_*` set to every offset and 200 frames | passed, both builds; 200 frames: 10 locks, as the oracle, no counter past the oracle's | passed, both builds; 200 frames: 10 locks, as the oracle, no counter past the oracle's | `make test ONLY='onu_lock_% onu_decoys_dense_%'` with those lines |
-| the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | exact for every issued burst: XG-PON 9,487 of 9,487, XGS-PON 9,490 of 9,490 (the rest rejected as LATE or OVERLAP, as predicted) | exact for every issued burst: XG-PON 9,487 of 9,487, XGS-PON 9,490 of 9,490 | `make test ONLY='onu_us_timing_%'` |
+| the burst-timing target through `hbl_onu`: 10,016 grants from dense random bandwidth maps, first preamble bit, both `tx_en` edges and every bit of every issued burst as the model predicts | exact for every issued burst: XG-PON 9,471 of 9,471, XGS-PON 9,543 of 9,543 (the rest rejected as LATE or OVERLAP, as predicted) | exact for every issued burst: XG-PON 9,471 of 9,471, XGS-PON 9,543 of 9,543 | `make test ONLY='onu_us_timing_%'` |
 | planted faults (the 137 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, M154 to M165 drawn over the decryption units), each run against its test in the simulator (a unit testbench, or `onu_start_ref_xgspon_w64` or `onu_ds_hec_xgspon_w64` for the tops) | 130 killed, 5 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`, `M121.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` (in `make ci`) |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
