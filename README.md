@@ -301,6 +301,7 @@ targets named.
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
 | RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,197 of 1,204), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (485 runs, all passed), with every cover-point bin of scope `full` or `ci` | 99.8 % of line points (1,204 of 1,207), 99.7 % of branch points (1,394 of 1,398); framing sublayer and `hbl_onu` 99.2 % (361 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 486 of 486 bins | | `make coverage JOBS=2` at fa0d82d (record `build/coverage/coverage.result`) |
+| every test of `dv/tests.list` in Verilator and the simulator (974 records) | 974 passed, 0 failed. In a first run with twelve jobs on the eight cores, `onu_us_timing_xgpon_w32.poppy` and `onu_us_timing_xgspon_w32.poppy` reached their 1,200 s limit; with eight jobs they passed in 973 s and 1,012 s | | `make test-all` at fa0d82d, with the records that the first run had not reached and those of `onu_ds_random`, whose stimulus changed after it, run at 9e1c07e |
 
 ### Release 1.1
 
@@ -593,6 +594,9 @@ Link-time optimization of the generated model and compiling it at -O1 or
   cores beside a two-job CI run, took 4,597 s, the longest tests 106 s to
   112 s (200-frame decoys, limit 900 s) and 209 s to 398 s (10,000-grant
   tests, limit 1,200 s or 1,800 s).
+- The simulator's runs of `onu_us_timing` at W = 32 take 973 s and 1,012 s
+  of their 1,200 s limit with eight jobs on eight cores, and reached the
+  limit with twelve jobs on eight cores. They run only in `make test-all`.
 - The grant scheduler is proved in the four-grant build and in the same
   build with one delay frame. The shipped builds hold 160 grants (32 grants
   for each of five frames) in register-file macros, which are beyond a
