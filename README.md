@@ -301,7 +301,7 @@ targets named.
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
 | RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,197 of 1,204), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (485 runs, all passed), with every cover-point bin of scope `full` or `ci` | 99.8 % of line points (1,204 of 1,207), 99.7 % of branch points (1,394 of 1,398); framing sublayer and `hbl_onu` 99.2 % (361 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 486 of 486 bins | | `make coverage JOBS=2` at fa0d82d (record `build/coverage/coverage.result`) |
-| every test of `dv/tests.list` in Verilator and the simulator (974 records) | 974 passed, 0 failed. In a first run with twelve jobs on the eight cores, `onu_us_timing_xgpon_w32.poppy` and `onu_us_timing_xgspon_w32.poppy` reached their 1,200 s limit; with eight jobs they passed in 973 s and 1,012 s | | `make test-all` at fa0d82d, with the records that the first run had not reached and those of `onu_ds_random`, whose stimulus changed after it, run at 9e1c07e |
+| every test of `dv/tests.list` in Verilator and the simulator (974 records) | 974 passed, 0 failed. In a first run with twelve jobs on the eight cores, the simulator's runs of `onu_us_timing_xgpon_w32` and `onu_us_timing_xgspon_w32` reached their 1,200 s limit; with eight jobs they passed in 973 s and 1,012 s | | `make test-all` at fa0d82d, with the records that the first run had not reached and those of `onu_ds_random`, whose stimulus changed after it, run at 9e1c07e |
 
 ### Release 1.1
 
@@ -310,7 +310,7 @@ its layouts were made from (commit d488ee0). Its final runs:
 
 | Run | Result | Measured by |
 |---|---|---|
-| every test of `dv/tests.list` in Verilator and the simulator | 908 passed, 1 failed: `us_random_xgpon_w32.poppy` reached its 1,800 s limit on a machine running three jobs beside two layouts, and passed in 308 s when run again alone | `make test-all JOBS=3` at f166545 |
+| every test of `dv/tests.list` in Verilator and the simulator | 908 passed, 1 failed: the simulator's run of `us_random_xgpon_w32` reached its 1,800 s limit on a machine running three jobs beside two layouts, and passed in 308 s when run again alone | `make test-all JOBS=3` at f166545 |
 | line and branch coverage and cover points over every Verilator run of the list | passed: 99.7 % of line points (1,140 of 1,143), 99.7 % of branch points (1,322 of 1,326), framing sublayer and `hbl_onu` 99.0 % (297 of 300) and 99.3 % (534 of 538), 453 of 453 bins of scope `full`, 454 runs passed | `make coverage JOBS=2` at f166545 |
 | synthesis, layout and gate-level runs of both tops in the four builds | every layout routed with no router violation and no negative slack at WC and BC; every routed `hbl_onu_phy` netlist proved equal to its RTL; no answer from the equivalence check of the routed `hbl_onu` netlists (see below); `make pnr-gate` 8 of 8 records for each top | `make synth`, `make pnr`, `make pnr-gate` at d488ee0 |
 | `make ci`, two jobs on two cores | 652 passed, 1 failed (the planted-fault record, corrected after it) in 62.8 minutes | `.ci/run` at 6136fc7 |
