@@ -619,15 +619,21 @@ exactly in the transmit words.
 Time base
 ~~~~~~~~~
 
-Edges of ``clk_line`` are counted. The receive word sampled at edge e holds
-line bits eW to eW + W - 1, bit W-1 of ``rx_data`` being line bit eW. The
-arrival of a frame is the line bit of its PSync's first bit,
-T = eW + o, where e is the edge that sampled the receive word holding that
-bit and o is ``SYNC_STATUS.bit_offset`` for the frame. In compatibility mode
-the PSync is at position 0 of the slipped word and o is still the reported
-offset (the slip count modulo W), so T keeps the same meaning in both modes.
-This holds for a deserializer that meets the latency contract given under
-Deserializer latency at a slip.
+Edges of ``clk_line`` are counted. Line bits are numbered as the deserializer
+delivers them before any slip, so that with no slip the receive word sampled
+at edge e holds line bits eW to eW + W - 1, bit W-1 of ``rx_data`` being line
+bit eW. The arrival of a frame is the line bit of its PSync's first bit, T =
+eW + d with d = s + o, where e is the edge that sampled the receive word
+holding that bit, s is the number of slips since the line reset modulo W, and
+o is the position of that bit in the received word. The arrival offset d is 0
+to 2W - 2, and T lies in the span of edge e + 1 when d is W or more. In
+compatibility mode the PSync is at position 0 of the slipped word, so o is 0
+and ``SYNC_STATUS.bit_offset`` reads s. In internal mode
+``SYNC_STATUS.bit_offset`` reads o, and s counts the slips made in
+compatibility mode before a change to internal mode, which the deserializer
+keeps until the line reset. T therefore keeps its meaning in both modes and
+across a mode change. This holds for a deserializer that meets the latency
+contract given under Deserializer latency at a slip.
 
 An upstream bit lasts R line bits, with R = 1 in the XGS-PON build and R = 4
 in the XG-PON build. The transmit time of edge e is tau(e) = eW / R upstream
@@ -1077,12 +1083,12 @@ cycles after the edge that sampled its PSync's first bit, so a loss of sync
 declared within those 64 cycles after the programmed superframe's PSync can
 end the capture either done or missed.
 
-The committed time is t(e) + floor(o x increment / W), in units of 2^-44 ns,
+The committed time is t(e) + floor(d x increment / W), in units of 2^-44 ns,
 with the carry into the nanoseconds and seconds, where e is the edge that
-sampled the receive word holding the PSync's first bit, o is the frame's bit
-offset as for the frame arrival T, and the increment is the one added at
-edge e. It is the time at which that bit crossed the receive port, and it is
-exact when no command of ``TOD_CTRL`` takes effect from 64 cycles before
+sampled the receive word holding the PSync's first bit, d is the frame's
+arrival offset as for the frame arrival T, and the increment is the one added
+at edge e. It is the time at which that bit crossed the receive port, and it
+is exact when no command of ``TOD_CTRL`` takes effect from 64 cycles before
 edge e to 64 cycles after it. The committed values are held until the next
 arm, so software reads a consistent set without a snapshot.
 
