@@ -595,13 +595,14 @@ error count of an interval is the sum, over the codewords delivered in its
 frames, of the corrected bits plus 128 for each uncorrectable codeword. It
 saturates at 2^32 - 1. A new ``BER_INTERVAL`` applies to the interval in
 progress, which ends at the next frame if it has already counted that many
-frames. Writing 0 drops the frames and errors counted so far. At
-the end of each interval the count is stored in ``BER_LAST`` and compared
-with the thresholds. Signal fail sets when the count is at least ``SF_SET``
-and clears when it is at most ``SF_CLEAR``. Signal degrade works the same way
-with ``SD_SET`` and ``SD_CLEAR``. Each change raises its event, and
-INTERVAL_DONE is raised at the end of every interval. Both flags are cleared
-by a line reset and are otherwise held through a loss of sync.
+frames. Writing 0 drops the frames and errors counted so far. At the end of
+each interval the count is stored in ``BER_LAST`` and compared with the
+thresholds. A clear signal-fail flag sets when the count is at least
+``SF_SET``, and a set flag clears when it is at most ``SF_CLEAR``. Signal
+degrade works the same way with ``SD_SET`` and ``SD_CLEAR``. Each change
+raises its event, and INTERVAL_DONE is raised at the end of every interval.
+Both flags are cleared by a line reset and are otherwise held through a loss
+of sync.
 
 All counters are 32 bits, wrap at 2^32 and are cleared by a line reset.
 Writing 1 to ``SNAPSHOT`` bit 0 copies every counter, in one line cycle, into
@@ -1466,12 +1467,13 @@ Unused bits read 0 and are ignored on write.
    * - ``SYNC_CTRL``
      - 10:8
      - ``confirm_count``
-     - matches at the expected position needed for sync, reset 1; 0 acts
-       as 1
+     - matches at the expected position needed for sync, reset 1; 0 reads back
+       as 0 and acts as 1
    * - ``SYNC_CTRL``
      - 15:12
      - ``loss_count``
-     - consecutive missing PSyncs for loss of frame, reset 3; 0 acts as 1
+     - consecutive missing PSyncs for loss of frame, reset 3; 0 reads back as
+       0 and acts as 1
    * - ``LOS_CTRL``
      - 15:0
      - ``los_run``
@@ -1500,7 +1502,8 @@ Unused bits read 0 and are ignored on write.
    * - ``PONID_HI``
      - 31
      - ``known``
-     - a valid PON-ID has been stored since the line reset
+     - a valid PON-ID has been stored since the line reset, captured with the
+       upper bits
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - 18:0
      - events
@@ -2505,10 +2508,10 @@ detects three. A header is judged by the first of these rules that applies:
 A header from an uncorrectable codeword loses delineation even when its HEC
 decodes, because such a header can decode with a wrong PLI and lead the
 delineation into clean payload. ``hdr_corrected`` is raised for every header
-judged by the rules above whose HEC corrected at least one bit, including one
-that then loses delineation on its PLI. Headers after a loss are not judged
-and raise no event. Delineation restarts at the first beat of the next XGTC
-frame.
+judged by the second and later rules above whose HEC corrected at least one
+bit, including one that then loses delineation on its PLI. Headers after a
+loss are not judged and raise no event. Delineation restarts at the first beat
+of the next XGTC frame.
 
 An idle XGEM frame (ITU-T G.987.3, clause 9, XGEM framing) is recognized by
 its Port-ID alone. Its PLI is followed as for any other frame, and a table
@@ -3160,10 +3163,9 @@ SDU source interface
 The framer sends the source one request for each allocation of each issued
 grant, in grant and allocation order, and never for a rejected grant. A
 request carries the allocation's T-CONT index and its XGEM byte budget, as
-given under Packet layout. Requests go
-out as the verdicts arrive, up to 8 allocations ahead of the one being built
-and at most one every two cycles, so the source's latency is paid once per
-burst.
+given under Packet layout. Requests go out as the verdicts arrive, up to 8
+allocations ahead of the one being built and at most one every two cycles, so
+the source's latency is paid once for every 8 allocations.
 
 .. list-table:: SDU source ports
    :header-rows: 1
@@ -3225,19 +3227,20 @@ request is taken to the edge at which the first beat of its answer is offered,
 with every later beat of the answer offered without a gap. The source must
 meet S <= 40, and the figures below are stated for that limit. A source with a
 longer latency, or with gaps, needs a larger ``ISSUE_LEAD`` by the rule at the
-end of this section. The framer adds 3 cycles from the PHY's ISSUED verdict
-to the first request of the grant, with ``sdu_req_ready`` high,
-and at most 5 cycles from the edge at which a beat is taken to the edge at
-which the payload beat that completes with its words is offered. The testbench
-measured 3 and 4 cycles at W = 32, and 3 and 5 at W = 64, as the shortest over
-its packets. Each allocation also spends one cycle on its occupancy beat and
-one on closing, and the request of an allocation waits until the allocation 8
-places ahead of it has been built. The framer's words therefore reach the PHY
-at most D = 8 + 2A + S x ceil(A / 8) cycles after the verdict, where A is the
-number of allocations in the burst. The first payload beat of the packet
-is therefore offered within D cycles of the verdict as well. Without a
-PLOAMu it waits for the first allocation's occupancy, because the header
-word alone does not fill a beat.
+end of this section. The framer adds 3 cycles from the PHY's ISSUED verdict to
+the first request of the grant, with ``sdu_req_ready`` high, and at most 5
+cycles from the edge at which a beat is taken to the edge at which the payload
+beat that completes with its words is offered. The testbench measured 3 and 4
+cycles at W = 32, and 3 and 5 at W = 64, as the shortest over its packets.
+Each allocation also spends one cycle on its occupancy beat and one on
+closing, and the request of an allocation waits until the allocation 8 places
+ahead of it has been built. The framer's words therefore reach the PHY at most
+D = 8 + 2A + S x ceil(A / 8) cycles after the verdict, where A counts the
+allocations of the burst and of every earlier burst whose packet is still
+being built at its verdict. The first payload beat of the packet is therefore
+offered within D cycles of the verdict as well. Without a PLOAMu it waits for
+the first allocation's occupancy, because the header word alone does not fill
+a beat.
 
 After that, the framer takes one source beat and offers one payload beat of
 2W/32 words in each cycle that its input and output allow. A fragment's
@@ -3256,10 +3259,11 @@ framer's packet comes up to D cycles later, and each gap in the source's
 answers adds one cycle to D. A source that answers every request within S
 cycles therefore never causes an UNDERRUN when ``ISSUE_LEAD`` is at least
 4,096 + D x b upstream bits, where b is the number of upstream bits per line
-cycle (8 and 16 for XG-PON at W = 32 and 64, 32 and 64 for XGS-PON). With
-S = 40 and a burst of one allocation, this is 5,696 bits in XGS-PON at
-W = 32 and 7,296 bits at W = 64, so the reset value of 8,192 is enough. A
-burst of 64 allocations at S = 40 needs 18,688 and 33,280 bits.
+cycle (8 and 16 for XG-PON at W = 32 and 64, 32 and 64 for XGS-PON). With S =
+40 and a burst of one allocation, this is 5,696 bits in XGS-PON at W = 32 and
+7,296 bits at W = 64, so the reset value of 8,192 is enough. A burst of 64
+allocations at S = 40 needs 18,688 and 33,280 bits when no earlier packet is
+being built.
 
 Line reset and flush
 ^^^^^^^^^^^^^^^^^^^^
