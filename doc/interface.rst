@@ -1140,7 +1140,7 @@ Register map
 ~~~~~~~~~~~~
 
 ``ID`` holds a fixed block identifier and the release number of the block
-(1.2.0), and ``BUILD`` holds the configuration the block was built with.
+(1.2.1), and ``BUILD`` holds the configuration the block was built with.
 Software reads both before it programs anything else, because the release
 number changes whenever the register map or the behaviour at the ports does.
 
@@ -1156,7 +1156,7 @@ number changes whenever the register map or the behaviour at the ports does.
      - ``ID``
      - RO
      - APB
-     - 0x48420120
+     - 0x48420121
    * - 0x004
      - ``BUILD``
      - RO
@@ -1395,7 +1395,7 @@ Unused bits read 0 and are ignored on write.
    * - ``ID``
      - 3:0
      - ``patch``
-     - release patch number, 0
+     - release patch number, 1
    * - ``ID``
      - 7:4
      - ``minor``
@@ -3436,7 +3436,7 @@ with ``timeout`` and ``pending``, and an APB reset in mid-access. The offsets
 below are within the framing sublayer's window, which ``hbl_onu`` places at
 0x1000.
 
-``ID`` reads the block identifier 0x4858 and the release number 1.2.0,
+``ID`` reads the block identifier 0x4858 and the release number 1.2.1,
 which the framing sublayer shares with ``hbl_onu``.
 ``BUILD`` reads the framing sublayer's fields of the configuration.
 
@@ -3452,7 +3452,7 @@ which the framing sublayer shares with ``hbl_onu``.
      - ``ID``
      - RO
      - APB
-     - 0x48580120
+     - 0x48580121
    * - 0x004
      - ``BUILD``
      - RO
@@ -3597,7 +3597,7 @@ register is ignored without error, and a write-only register reads 0.
    * - ``ID``
      - 3:0
      - ``patch``
-     - release patch number, 0
+     - release patch number, 1
    * - ``ID``
      - 7:4
      - ``minor``

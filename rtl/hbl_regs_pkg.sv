@@ -97,7 +97,7 @@ package hbl_regs_pkg;
   localparam logic [15:0] ID_BLOCK = 16'h4842;
   localparam logic [7:0] ID_MAJOR = 8'd1;
   localparam logic [3:0] ID_MINOR = 4'd2;
-  localparam logic [3:0] ID_PATCH = 4'd0;
+  localparam logic [3:0] ID_PATCH = 4'd1;
   localparam data_t ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR, ID_PATCH};
   localparam data_t SYNC_CTRL_RESET = 32'h0000_3120;
   localparam data_t LOS_CTRL_RESET = 32'h0000_0040;

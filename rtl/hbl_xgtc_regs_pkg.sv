@@ -102,7 +102,7 @@ package hbl_xgtc_regs_pkg;
   localparam logic [15:0] ID_BLOCK = 16'h4858;
   localparam logic [7:0] ID_MAJOR = 8'd1;
   localparam logic [3:0] ID_MINOR = 4'd2;
-  localparam logic [3:0] ID_PATCH = 4'd0;
+  localparam logic [3:0] ID_PATCH = 4'd1;
   localparam data_t ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR, ID_PATCH};
 
   // field positions

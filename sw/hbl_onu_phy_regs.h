@@ -87,7 +87,7 @@
 
 /* reset values; SYNC_CTRL.psync_dist resets to the build maximum where that is below 2 */
 
-#define HBL_ID_VALUE                  0x48420120u
+#define HBL_ID_VALUE                  0x48420121u
 #define HBL_SYNC_CTRL_RESET           0x00003120u
 #define HBL_LOS_CTRL_RESET            0x00000040u
 #define HBL_BER_INTERVAL_RESET        0x00001F40u
@@ -116,7 +116,7 @@
 #define HBL_ID_BLOCK_HAMBLE           0x4842u
 #define HBL_ID_MAJOR_RELEASE          1u
 #define HBL_ID_MINOR_RELEASE          2u
-#define HBL_ID_PATCH_RELEASE          0u
+#define HBL_ID_PATCH_RELEASE          1u
 
 /* BUILD */
 

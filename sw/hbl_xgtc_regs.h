@@ -102,7 +102,7 @@
 
 /* reset values */
 
-#define HBL_XGTC_ID_VALUE                   0x48580120u
+#define HBL_XGTC_ID_VALUE                   0x48580121u
 
 /* ID */
 
@@ -117,7 +117,7 @@
 #define HBL_XGTC_ID_BLOCK_XGTC              0x4858u
 #define HBL_XGTC_ID_MAJOR_RELEASE           1u
 #define HBL_XGTC_ID_MINOR_RELEASE           2u
-#define HBL_XGTC_ID_PATCH_RELEASE           0u
+#define HBL_XGTC_ID_PATCH_RELEASE           1u
 
 /* BUILD */
 

@@ -26,16 +26,16 @@ std::vector<uint32_t> distinct(Harness& h, unsigned count, uint32_t bound, std::
   return values;
 }
 
-// both blocks' ID registers: their block identifiers, release 1.2.0, and
+// both blocks' ID registers: their block identifiers, release 1.2.1, and
 // the values of the register headers
 void check_ids(OnuBench& bench) {
   Harness& h = bench.h;
   const uint32_t phy = bench.read(HBL_ID_OFFSET);
-  if (phy != 0x48420120u) h.fail("onu: the PHY's ID reads " + hex(phy) + ", expected block 0x4842 release 1.2.0");
+  if (phy != 0x48420121u) h.fail("onu: the PHY's ID reads " + hex(phy) + ", expected block 0x4842 release 1.2.1");
   if (phy != HBL_ID_VALUE) h.fail("onu: the PHY's ID reads " + hex(phy) + ", the header gives " + hex(HBL_ID_VALUE));
   const uint32_t xgtc = bench.read(xgtc_reg(HBL_XGTC_ID_OFFSET));
-  if (xgtc != 0x48580120u) {
-    h.fail("onu: the framing sublayer's ID reads " + hex(xgtc) + ", expected block 0x4858 release 1.2.0");
+  if (xgtc != 0x48580121u) {
+    h.fail("onu: the framing sublayer's ID reads " + hex(xgtc) + ", expected block 0x4858 release 1.2.1");
   }
   if (xgtc != HBL_XGTC_ID_VALUE) {
     h.fail("onu: the framing sublayer's ID reads " + hex(xgtc) + ", the header gives " + hex(HBL_XGTC_ID_VALUE));

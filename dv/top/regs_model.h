@@ -12,8 +12,8 @@
 
 namespace regs {
 
-// ID: block 0x4842, release 1.2.0
-constexpr uint32_t kIdValue = 0x48420120u;
+// ID: block 0x4842, release 1.2.1
+constexpr uint32_t kIdValue = 0x48420121u;
 
 // offsets
 constexpr uint32_t kId = HBL_ID_OFFSET;

@@ -500,8 +500,8 @@ HBL_TEST(regs_id) {
     if (h.apb_read(HBL_BUILD_OFFSET, build)) h.fail(where + ": BUILD read ended with PSLVERR");
     if (HBL_FIELD_GET(id, HBL_ID_BLOCK) != 0x4842u) h.fail(where + ": ID block " + hex(id));
     if (HBL_FIELD_GET(id, HBL_ID_MAJOR) != 1u || HBL_FIELD_GET(id, HBL_ID_MINOR) != 2u ||
-        HBL_FIELD_GET(id, HBL_ID_PATCH) != 0u)
-      h.fail(where + ": ID release " + hex(id) + ", expected 1.2.0");
+        HBL_FIELD_GET(id, HBL_ID_PATCH) != 1u)
+      h.fail(where + ": ID release " + hex(id) + ", expected 1.2.1");
     if (id != HBL_ID_VALUE) h.fail(where + ": ID " + hex(id) + " differs from the header");
 
     const unsigned fields[][2] = {

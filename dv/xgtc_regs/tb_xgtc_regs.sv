@@ -62,7 +62,7 @@ module tb_xgtc_regs #(
   localparam addr_t DECRYPT_BASE = 12'h500;
   localparam addr_t PORT_BASE = 12'h800;
 
-  localparam data_t ID_EXPECTED = 32'h4858_0120;
+  localparam data_t ID_EXPECTED = 32'h4858_0121;
   localparam data_t BUILD_EXPECTED = (32'(Cfg.ploam_tx_depth) << 27)
       | (32'(Cfg.ploam_rx_depth) << 22) | (32'(Cfg.alloc_ids) << 16) | (32'(Cfg.max_allocs) << 8)
       | 32'(Cfg.xgem_ports);
