@@ -104,7 +104,3 @@ set_false_path -from [get_clocks pclk] -to [get_ports {tx_en[*]}]
 # take them at any time and release them on their own clock. The synchronized
 # resets are timed for recovery and removal after placement.
 set_false_path -from [get_ports {rst_line_n presetn}]
-
-# signal detect comes from the optical module with no clock and is sampled
-# only by a two-stage synchronizer
-set_false_path -from [get_ports rx_sd]
