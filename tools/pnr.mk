@@ -23,6 +23,16 @@ define pnr_newline
 endef
 pnr_quoted = $(subst $(eval) ,$(pnr_comma) ,$(foreach word,$(1),'$(word)'))
 
+# The reset synchronizers, whose stages are the only registers left without
+# recovery and removal checks. Each has PNR_RESET_SYNC_STAGES stages, and
+# every one must be found in the routed netlist.
+PNR_RESET_SYNCS := u_onu_phy.u_line_reset_sync u_onu_phy.u_clock_stop_sync \
+	$(addprefix u_onu_phy.u_regs.u_apb.,u_apb_reset_sync u_line_reset_sync u_cdc_reset_sync)
+PNR_ONU_RESET_SYNCS := $(subst u_onu_phy.,u_onu.u_onu_phy.,$(PNR_RESET_SYNCS)) \
+	u_onu.u_xgtc.u_line_reset_sync \
+	$(addprefix u_onu.u_xgtc.u_regs.u_apb.,u_apb_reset_sync u_line_reset_sync u_cdc_reset_sync)
+PNR_RESET_SYNC_STAGES := 2
+
 pnr_results_dir = $(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base
 pnr_reports_dir = $(PNR_OUT)/$(1)/flow/reports/asap7/$(1)/base
 
@@ -33,14 +43,18 @@ pnr_flow_variables = DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) HBL_BUILD=$(1) \
 	WORK_HOME=$(PNR_OUT)/$(1)/flow SYNTH_NETLIST_FILES=$(PNR_OUT)/$(1)/synth/synth.v \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
 
+# what the report hook reads besides the flow's own variables
+pnr_hook_environment = PNR_RESET_SYNCS='$(call synth_pick,$(1),$(PNR_ONU_RESET_SYNCS),$(PNR_RESET_SYNCS))' \
+	PNR_RESET_SYNC_STAGES=$(PNR_RESET_SYNC_STAGES)
+
 # the flow up to its final report, whose hook writes the build's figures,
 # and the merged GDS
-pnr_flow_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
+pnr_flow_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(call pnr_hook_environment,$(1)) $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
 	$(pnr_flow_variables) POST_FINAL_REPORT_TCL=$(abspath tools/pnr/report.tcl) \
 	$(call pnr_results_dir,$(1))/6_final.v $(call pnr_results_dir,$(1))/6_final.gds
 
 # the figures from the routed database where the final report stopped
-pnr_route_report_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
+pnr_route_report_command = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(call pnr_hook_environment,$(1)) $(MAKE) -f $(PNR_FLOW_HOME)/Makefile \
 	$(pnr_flow_variables) RUN_SCRIPT=$(abspath tools/pnr/route_report.tcl) \
 	RUN_LOG_NAME_STEM=pnr_route_report run
 
@@ -83,8 +97,10 @@ pnr: $(PNR_RESULTS)
 	$(call summary,$^)
 
 # One record a build. Every step runs, and a step that can't run fails the
-# build; so do a relaxed clock, a constraint that does not apply, and reset
-# pins with no recovery or removal check.
+# build; so do a relaxed clock, a constraint that does not apply, and a
+# register with a set or clear pin that lacks a recovery or removal check at
+# either corner, other than the synchronizer stages, whose count must be that
+# of PNR_RESET_SYNCS.
 $(PNR_OUT)/%.result: FORCE
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/synth $(PNR_OUT)/$*/eq/in
 	@start=$$(date +%s); failures=; \
@@ -110,6 +126,10 @@ $(PNR_OUT)/%.result: FORCE
 	for name in WC.max BC.max; do \
 	  case "$$(corner crossing $$name)" in ""|none|-*) failures="$$failures crossing:$$name";; esac; \
 	done; \
+	resets() { awk -v name="$$1" '$$1 == "reset_registers" { for (i = 3; i < NF; i += 2) if ($$i == name) print $$(i + 1) }' $$figures 2>/dev/null; }; \
+	[ "$$(resets untimed)" = 0 ] || failures="$$failures untimed_resets"; \
+	stages_expected=$$(( $(words $(call synth_pick,$*,$(PNR_ONU_RESET_SYNCS),$(PNR_RESET_SYNCS))) * $(PNR_RESET_SYNC_STAGES) )); \
+	[ "$$(resets synchronizer_stages)" = "$$stages_expected" ] || failures="$$failures reset_synchronizers"; \
 	equivalence="not run"; eq_seconds=0; \
 	if [ -f $(call pnr_results_dir,$*)/6_final.v ]; then \
 	  eq_start=$$(date +%s); \
@@ -134,7 +154,7 @@ $(PNR_OUT)/%.result: FORCE
 	  echo "  slack_ps WC_setup $$(corner slack WC.max) WC_hold $$(corner slack WC.min) BC_setup $$(corner slack BC.max) BC_hold $$(corner slack BC.min)"; \
 	  echo "  tns_ps WC_setup $$(corner tns WC.max) WC_hold $$(corner tns WC.min) BC_setup $$(corner tns BC.max) BC_hold $$(corner tns BC.min)"; \
 	  echo "  reset_ps WC_recovery $$(corner reset WC.max) WC_removal $$(corner reset WC.min) BC_recovery $$(corner reset BC.max) BC_removal $$(corner reset BC.min)"; \
-	  echo "  reset_registers $$(figure reset_registers) untimed $$(awk '$$1 == "reset_registers" { print $$4 }' $$figures 2>/dev/null)"; \
+	  echo "  reset_registers $$(figure reset_registers) untimed $$(resets untimed) synchronizer_stages $$(resets synchronizer_stages) expected $$stages_expected"; \
 	  echo "  crossing_ps WC $$(corner crossing WC.max) BC $$(corner crossing BC.max)"; \
 	  echo "  equivalence $$equivalence"; \
 	  echo "  seconds $$seconds synthesis $$synth_seconds flow $$flow_seconds equivalence $$eq_seconds"; \

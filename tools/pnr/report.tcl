@@ -130,28 +130,63 @@ foreach corner $::env(CORNERS) {
   lappend figures_by_corner crossing $corner.max [worst [slacks [read_text $crossing_file]]]
 }
 
-# registers with a set or clear pin and no recovery check on any of them; the
-# tied pins of cells with both are left out
-set timed_registers {}
-foreach line [split [read_text $reports/pnr_resets_$::env(CORNER)_max.txt] "\n"] {
-  if {[end_slack $line] ne ""} {
-    set pin [lindex $line 0]
-    dict set timed_registers [string range $pin 0 [expr {[string last / $pin] - 1}]] 1
-  }
-}
+# registers with a set or clear pin, and the recovery and removal reports at
+# every corner that time them; the tied pin of a cell with both has no check,
+# so one timed pin is enough
 set async_registers {}
 foreach pin [all_registers -async_pins] {
   dict set async_registers [get_full_name [get_cells -of_objects $pin]] 1
 }
+set checks {}
+set timed {}
+foreach corner $::env(CORNERS) {
+  foreach kind {max min} {
+    lappend checks $corner.$kind
+    foreach line [split [read_text $reports/pnr_resets_${corner}_$kind.txt] "\n"] {
+      if {[end_slack $line] ne ""} {
+        set pin [lindex $line 0]
+        dict set timed $corner.$kind [string range $pin 0 [expr {[string last / $pin] - 1}]] 1
+      }
+    }
+  }
+}
+
+# The stages of the reset synchronizers take the raw resets, or a reset of the
+# other clock, and stay untimed. They are named by instance and bit, with the
+# register type that synthesis appends to the name taken off.
+set stage_names {}
+set stages_expected 0
+if {[info exists ::env(PNR_RESET_SYNCS)]} {
+  foreach sync $::env(PNR_RESET_SYNCS) {
+    for {set stage 0} {$stage < $::env(PNR_RESET_SYNC_STAGES)} {incr stage} {
+      dict set stage_names "$sync.stage\[$stage\]" 1
+      incr stages_expected
+    }
+  }
+}
+
 set untimed [open $reports/pnr_resets_untimed.txt w]
+set exempt [open $reports/pnr_resets_synchronizers.txt w]
 set untimed_count 0
+set stage_count 0
 foreach register [lsort [dict keys $async_registers]] {
-  if {![dict exists $timed_registers $register]} {
-    puts $untimed $register
+  set missing {}
+  foreach check $checks {
+    if {![dict exists $timed $check $register]} {
+      lappend missing $check
+    }
+  }
+  regsub {\$_[0-9A-Z_]+$} $register {} name
+  if {[dict exists $stage_names $name]} {
+    puts $exempt "$register $missing"
+    incr stage_count
+  } elseif {[llength $missing]} {
+    puts $untimed "$register $missing"
     incr untimed_count
   }
 }
 close $untimed
+close $exempt
 
 set figures [open $reports/pnr_figures.txt w]
 puts $figures "parasitics $pnr_parasitics"
@@ -163,7 +198,7 @@ puts $figures [format "core_area %.1f" $core_area]
 puts $figures [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
 puts $figures "nets $net_count"
 puts $figures "unrouted [llength $unrouted]"
-puts $figures "reset_registers [dict size $async_registers] untimed $untimed_count"
+puts $figures "reset_registers [dict size $async_registers] untimed $untimed_count synchronizer_stages $stage_count expected $stages_expected"
 foreach {kind name value} $figures_by_corner {
   puts $figures "$kind $name $value"
 }
