@@ -97,10 +97,10 @@ pnr: $(PNR_RESULTS)
 	$(call summary,$^)
 
 # One record a build. Every step runs, and a step that can't run fails the
-# build; so do a relaxed clock, a constraint that does not apply, and a
-# register with a set or clear pin that lacks a recovery or removal check at
-# either corner, other than the synchronizer stages, whose count must be that
-# of PNR_RESET_SYNCS.
+# build; so do a relaxed clock, a constraint that does not apply, an untimed
+# rx_sd, and a register with a set or clear pin that lacks a recovery or
+# removal check at either corner, other than the synchronizer stages, whose
+# count must be that of PNR_RESET_SYNCS.
 $(PNR_OUT)/%.result: FORCE
 	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/synth $(PNR_OUT)/$*/eq/in
 	@start=$$(date +%s); failures=; \
@@ -125,6 +125,9 @@ $(PNR_OUT)/%.result: FORCE
 	done; \
 	for name in WC.max BC.max; do \
 	  case "$$(corner crossing $$name)" in ""|none|-*) failures="$$failures crossing:$$name";; esac; \
+	done; \
+	for name in WC.max WC.min BC.max BC.min; do \
+	  case "$$(corner rx_sd $$name)" in ""|none|-*) failures="$$failures rx_sd:$$name";; esac; \
 	done; \
 	resets() { awk -v name="$$1" '$$1 == "reset_registers" { for (i = 3; i < NF; i += 2) if ($$i == name) print $$(i + 1) }' $$figures 2>/dev/null; }; \
 	[ "$$(resets untimed)" = 0 ] || failures="$$failures untimed_resets"; \
@@ -155,6 +158,7 @@ $(PNR_OUT)/%.result: FORCE
 	  echo "  tns_ps WC_setup $$(corner tns WC.max) WC_hold $$(corner tns WC.min) BC_setup $$(corner tns BC.max) BC_hold $$(corner tns BC.min)"; \
 	  echo "  reset_ps WC_recovery $$(corner reset WC.max) WC_removal $$(corner reset WC.min) BC_recovery $$(corner reset BC.max) BC_removal $$(corner reset BC.min)"; \
 	  echo "  reset_registers $$(figure reset_registers) untimed $$(resets untimed) synchronizer_stages $$(resets synchronizer_stages) expected $$stages_expected"; \
+	  echo "  rx_sd_ps WC_setup $$(corner rx_sd WC.max) WC_hold $$(corner rx_sd WC.min) BC_setup $$(corner rx_sd BC.max) BC_hold $$(corner rx_sd BC.min)"; \
 	  echo "  crossing_ps WC $$(corner crossing WC.max) BC $$(corner crossing BC.max)"; \
 	  echo "  equivalence $$equivalence"; \
 	  echo "  seconds $$seconds synthesis $$synth_seconds flow $$flow_seconds equivalence $$eq_seconds"; \

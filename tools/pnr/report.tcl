@@ -130,6 +130,15 @@ foreach corner $::env(CORNERS) {
   lappend figures_by_corner crossing $corner.max [worst [slacks [read_text $crossing_file]]]
 }
 
+# setup and hold from rx_sd, which is sampled with rx_data
+foreach corner $::env(CORNERS) {
+  foreach kind {max min} {
+    set rx_sd_file $reports/pnr_rx_sd_${corner}_$kind.txt
+    report_checks -path_delay $kind -corner $corner -from [get_ports rx_sd] -digits 1 > $rx_sd_file
+    lappend figures_by_corner rx_sd $corner.$kind [worst [slacks [read_text $rx_sd_file]]]
+  }
+}
+
 # registers with a set or clear pin, and the recovery and removal reports at
 # every corner that time them; the tied pin of a cell with both has no check,
 # so one timed pin is enough
