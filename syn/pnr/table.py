@@ -17,7 +17,7 @@ TOPS = {"": "hbl_onu_phy", "onu_": "hbl_onu"}
 COLUMNS = [
     "Build", "Verdict", "Cells", "Registers", "Macros", "Core (µm²)", "Utilization",
     "WC setup / TNS", "WC hold / TNS", "BC setup / TNS", "BC hold / TNS",
-    "Router violations", "Make target",
+    "Untimed resets", "Router violations", "Make target",
 ]
 
 
@@ -46,6 +46,7 @@ def row(build, record):
     routes = fields(text, "nets")
     slacks = fields(text, "slack_ps")
     totals = fields(text, "tns_ps")
+    resets = fields(text, "reset_registers")
     timing = [
         f"{number(slacks.get(name), 1)} / {number(totals.get(name), 1)}"
         for name in ["WC_setup", "WC_hold", "BC_setup", "BC_hold"]
@@ -54,7 +55,7 @@ def row(build, record):
         NAMES[build.removeprefix("onu_")], verdict, number(sizes.get("cells")), number(sizes.get("registers")),
         sizes.get("macros", "missing"), number(areas.get("core_um2")),
         f"{number(areas.get('utilization_pct'), 1)} %", *timing,
-        routes.get("drc", "missing"), f"`make pnr PNR_BUILDS={build}`",
+        number(resets.get("untimed")), routes.get("drc", "missing"), f"`make pnr PNR_BUILDS={build}`",
     ]
 
 
