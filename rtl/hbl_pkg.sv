@@ -159,6 +159,7 @@ package hbl_pkg;
   localparam int unsigned FRAME_TAG_BITS = 2;
   localparam int unsigned CORRECTED_BITS = 5;
   localparam int unsigned MAX_OFFSET_BITS = 6;
+  localparam int unsigned ARRIVAL_OFFSET_BITS = MAX_OFFSET_BITS + 1;
   localparam int unsigned SYNC_CANDIDATES = 4;
 
   // derived constants
@@ -339,13 +340,16 @@ package hbl_pkg;
     return (cfg.mode == HBL_XGPON) ? 64 : 16;
   endfunction
 
-  // a frame's PSync accepted in sync, PSYNC_MARK_LATENCY edges after the
-  // edge that sampled the receive word holding its first bit
+  // A frame's PSync accepted in sync, PSYNC_MARK_LATENCY edges after the
+  // edge e that sampled the receive word holding its first bit. That bit is
+  // line bit eW + arrival_offset in the deserializer's numbering before any
+  // slip, so the offset is the slip count modulo W plus the bit offset in the
+  // slipped word, up to 2W - 2.
 
   typedef struct packed {
-    logic                       valid;
-    logic [FRAME_TAG_BITS-1:0]  frame_tag;
-    logic [MAX_OFFSET_BITS-1:0] bit_offset;
+    logic                           valid;
+    logic [FRAME_TAG_BITS-1:0]      frame_tag;
+    logic [ARRIVAL_OFFSET_BITS-1:0] arrival_offset;
   } hbl_psync_mark_t;
 
   typedef struct packed {
