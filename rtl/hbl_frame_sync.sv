@@ -2,37 +2,40 @@ module hbl_frame_sync #(
     parameter hbl_pkg::hbl_cfg_t Cfg = hbl_pkg::HBL_CFG_XGSPON_W64,
     localparam int unsigned W = Cfg.width,
     localparam int unsigned OFFSET_BITS = hbl_pkg::offset_bits(Cfg),
+    localparam int unsigned ARRIVAL_BITS = OFFSET_BITS + 1,
     localparam int unsigned PICKS = hbl_pkg::SYNC_CANDIDATES
 ) (
-    input  logic                                                         clk,
+    input  logic                                                          clk,
     // rst_n also disables the checks at the end of the module
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                         rst_n,
+    input  logic                                                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // the mode and the distance are taken by the aligner
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hbl_pkg::hbl_sync_ctrl_t                                      ctrl,
+    input  hbl_pkg::hbl_sync_ctrl_t                                       ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     // from the aligner
-    input  logic                                                         compat,
-    input  logic                      [          W-1:0]                  match,
-    input  logic                      [      PICKS-1:0]                  pick_valid,
-    input  logic                      [      PICKS-1:0][OFFSET_BITS-1:0] pick_offset,
-    input  logic                                                         next_sd,
-    input  logic                                                         next_flat,
-    input  logic                      [          W-1:0]                  word,
-    input  logic                      [OFFSET_BITS-1:0]                  slip_offset,
+    input  logic                                                          compat,
+    input  logic                      [           W-1:0]                  match,
+    input  logic                      [       PICKS-1:0]                  pick_valid,
+    input  logic                      [       PICKS-1:0][OFFSET_BITS-1:0] pick_offset,
+    input  logic                                                          next_sd,
+    input  logic                                                          next_flat,
+    input  logic                      [           W-1:0]                  word,
+    input  logic                      [ OFFSET_BITS-1:0]                  slip_offset,
     // to the aligner
-    output logic                                                         hunting,
-    output logic                      [OFFSET_BITS-1:0]                  sel_offset,
-    output logic                                                         slip_load,
-    output logic                      [OFFSET_BITS-1:0]                  slip_count,
+    output logic                                                          hunting,
+    output logic                      [ OFFSET_BITS-1:0]                  sel_offset,
+    output logic                                                          slip_load,
+    output logic                      [ OFFSET_BITS-1:0]                  slip_count,
     // frame words
-    output logic                      [          W-1:0]                  out_data,
-    output hbl_pkg::hbl_ds_side_t                                        out_side,
-    output hbl_pkg::hbl_ds_loss_t                                        loss,
-    output hbl_pkg::hbl_sync_status_t                                    status,
-    output hbl_pkg::hbl_sync_event_t                                     events
+    output logic                      [           W-1:0]                  out_data,
+    output hbl_pkg::hbl_ds_side_t                                         out_side,
+    output hbl_pkg::hbl_ds_loss_t                                         loss,
+    output hbl_pkg::hbl_sync_status_t                                     status,
+    // slip count plus locked offset, valid at every sof
+    output logic                      [ARRIVAL_BITS-1:0]                  arrival_offset,
+    output hbl_pkg::hbl_sync_event_t                                      events
 );
 
   import hbl_pkg::*;
@@ -333,6 +336,7 @@ module hbl_frame_sync #(
       loss <= '0;
       events <= '0;
       bit_offset_q <= '0;
+      arrival_offset <= '0;
     end else begin
       state_q <= state_d;
       cand_q <= cand_d;
@@ -362,6 +366,10 @@ module hbl_frame_sync #(
       events.signal_lost <= lost_q[1] && !lost_q[0];
       events.psync_missed <= state_q == HBL_SYNC_SYNC && frame_start && !psync_cut && !psync_found;
       bit_offset_q <= MAX_OFFSET_BITS'(compat ? slip_offset : lock_offset_d);
+      // Summed from lock_offset_q to keep the adder off the candidate paths,
+      // so it settles one edge after bit_offset_q, together with the first
+      // out_side.sof of a sync.
+      arrival_offset <= ARRIVAL_BITS'(slip_offset) + ARRIVAL_BITS'(lock_offset_q);
     end
   end
 
@@ -447,6 +455,10 @@ module hbl_frame_sync #(
   a_events_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(events.sync_gained && (events.frame_lost || events.signal_lost)));
+
+  a_arrival_at_sof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_side.sof |-> arrival_offset == ARRIVAL_BITS'(slip_offset) + ARRIVAL_BITS'(lock_offset_q));
 `endif
 
 endmodule

@@ -32,6 +32,7 @@ module fv_frame_sync #(
   localparam int unsigned MISSED_BITS = 4;
   localparam int unsigned RUN_BITS = 4;
   localparam int unsigned CANDIDATES = 4;
+  localparam int unsigned ARRIVAL_BITS = OFFSET_BITS + 1;
   // next_sd and next_flat are for the line word LOSS_AHEAD words past the
   // decision word, and a PSync reaches PSYNC_REACH words past it at offset 0
   localparam int unsigned PSYNC_BITS = 64;
@@ -56,7 +57,7 @@ module fv_frame_sync #(
   // synchronizer
 
   logic [OFFSET_BITS-1:0] sel_offset;
-  // the frame words and the bit offset are not checked here
+  // the frame words, the bit offset and the arrival offset are not checked here
   logic slip_load;
   logic [OFFSET_BITS-1:0] slip_count;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -64,32 +65,34 @@ module fv_frame_sync #(
   hbl_ds_side_t out_side;
   hbl_ds_loss_t loss;
   hbl_sync_status_t status;
+  logic [ARRIVAL_BITS-1:0] arrival_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   hbl_sync_event_t events;
 
   hbl_frame_sync #(
       .Cfg(Cfg)
   ) u_sync (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctrl       (ctrl),
-      .compat     (compat),
-      .match      (match),
-      .pick_valid (pick_valid),
-      .pick_offset(pick_offset),
-      .next_sd    (next_sd),
-      .next_flat  (next_flat),
-      .word       (word),
-      .slip_offset(slip_offset),
-      .hunting    (hunting),
-      .sel_offset (sel_offset),
-      .slip_load  (slip_load),
-      .slip_count (slip_count),
-      .out_data   (out_data),
-      .out_side   (out_side),
-      .loss       (loss),
-      .status     (status),
-      .events     (events)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl          (ctrl),
+      .compat        (compat),
+      .match         (match),
+      .pick_valid    (pick_valid),
+      .pick_offset   (pick_offset),
+      .next_sd       (next_sd),
+      .next_flat     (next_flat),
+      .word          (word),
+      .slip_offset   (slip_offset),
+      .hunting       (hunting),
+      .sel_offset    (sel_offset),
+      .slip_load     (slip_load),
+      .slip_count    (slip_count),
+      .out_data      (out_data),
+      .out_side      (out_side),
+      .loss          (loss),
+      .status        (status),
+      .arrival_offset(arrival_offset),
+      .events        (events)
   );
 
   // counts in effect, taken in hunt and in the word where sync is lost
