@@ -7,6 +7,7 @@ module tb_sync #(
   localparam hbl_cfg_t Cfg = (WIDTH == 32) ? HBL_CFG_XGSPON_W32 : HBL_CFG_XGSPON_W64;
   localparam int W = WIDTH;
   localparam int OFFSET_BITS = offset_bits(Cfg);
+  localparam int ARRIVAL_BITS = OFFSET_BITS + 1;
   localparam int PICKS = 4;
   localparam int WPF = words_per_frame(Cfg);
   localparam int PSBD_WORDS = psbd_words(Cfg);
@@ -32,6 +33,7 @@ module tb_sync #(
   hbl_ds_side_t out_side;
   hbl_ds_loss_t loss;
   hbl_sync_status_t status;
+  logic [ARRIVAL_BITS-1:0] arrival_offset;
   hbl_sync_event_t events;
 
   logic compat;
@@ -78,26 +80,27 @@ module tb_sync #(
   hbl_frame_sync #(
       .Cfg(Cfg)
   ) u_frame_sync (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctrl       (ctrl),
-      .compat     (compat),
-      .match      (match),
-      .pick_valid (pick_valid),
-      .pick_offset(pick_offset),
-      .next_sd    (next_sd),
-      .next_flat  (next_flat),
-      .word       (word),
-      .slip_offset(slip_offset),
-      .hunting    (hunting),
-      .sel_offset (sel_offset),
-      .slip_load  (slip_load),
-      .slip_count (slip_count),
-      .out_data   (out_data),
-      .out_side   (out_side),
-      .loss       (loss),
-      .status     (status),
-      .events     (events)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl          (ctrl),
+      .compat        (compat),
+      .match         (match),
+      .pick_valid    (pick_valid),
+      .pick_offset   (pick_offset),
+      .next_sd       (next_sd),
+      .next_flat     (next_flat),
+      .word          (word),
+      .slip_offset   (slip_offset),
+      .hunting       (hunting),
+      .sel_offset    (sel_offset),
+      .slip_load     (slip_load),
+      .slip_count    (slip_count),
+      .out_data      (out_data),
+      .out_side      (out_side),
+      .loss          (loss),
+      .status        (status),
+      .arrival_offset(arrival_offset),
+      .events        (events)
   );
 
   // cover points: state transitions, a loss from sync split by its cause
@@ -230,6 +233,7 @@ module tb_sync #(
   int phase;
   int line_count;
   int start_line[RING];
+  int start_arrival[RING];
   bit sd_low;
   bit sd_noise;
   bit flat_line;
@@ -294,10 +298,13 @@ module tb_sync #(
         if (sd_low && sd_noise) begin
           line_word = random_word();
         end
+        // arrival offset of a word start: slips modulo W plus its position
         if (phase == 0) begin
           start_line[int'(cur_j%RING)] = line_count;
+          start_arrival[int'(cur_j%RING)] = slips_applied % W;
         end else begin
           start_line[int'((cur_j+1)%RING)] = line_count;
+          start_arrival[int'((cur_j+1)%RING)] = slips_applied % W + W - phase;
         end
         flat = line_word == {W{prev_last_bit}};
         flat_run = flat ? flat_run + 1 : 0;
@@ -391,6 +398,10 @@ module tb_sync #(
             last_sof_tag = out_side.frame_tag;
             frame_tag = out_side.frame_tag;
             cw_done = 0;
+            if (!skip_data && int'(arrival_offset) != start_arrival[int'(expect_j%RING)]) begin
+              $fatal(1, "arrival offset %0d, expected %0d", arrival_offset,
+                     start_arrival[int'(expect_j%RING)]);
+            end
             if (!compat) begin
               int measured;
               measured = line_count - start_line[int'(expect_j%RING)];
@@ -623,6 +634,75 @@ module tb_sync #(
     $display("compat: relock at the second PSync with the slip count past W and short of it");
   endtask
 
+  // A compatibility-mode lock with some slips, a loss of signal in which the
+  // mode changes to internal and the line moves, then an internal-mode lock.
+  // The deserializer keeps the slips, so the arrival offset adds them to the
+  // new bit offset, past W - 1 in some cases.
+  task automatic test_mode_change();
+    int slips[6];
+    int offsets[6];
+    int carried;
+    slips[0] = W - 19;
+    offsets[0] = 7;
+    slips[1] = W - 1;
+    offsets[1] = W - 1;
+    slips[2] = int'($urandom_range(W - 1, W / 2));
+    offsets[2] = int'($urandom_range(W - 1, W - slips[2]));
+    slips[3] = int'($urandom_range(W - 2, 1));
+    offsets[3] = int'($urandom_range(W - 1 - slips[3], 1));
+    slips[4] = int'($urandom_range(W - 1, 1));
+    offsets[4] = 0;
+    slips[5] = 1;
+    offsets[5] = W - 1;
+    carried = 0;
+    foreach (slips[i]) begin
+      string where;
+      int expected;
+      where = $sformatf("mode change after %0d slips to offset %0d", slips[i], offsets[i]);
+      expected = slips[i] + offsets[i];
+      carried += int'(expected >= W);
+      set_defaults();
+      ctrl.compat = 1'b1;
+      lock_at(slips[i], 2);
+      check(slips_seen == slips[i] && int'(status.bit_offset) == slips[i], $sformatf(
+            "%s: %0d slips, reported as %0d", where, slips_seen, status.bit_offset));
+      check(int'(arrival_offset) == slips[i], $sformatf(
+            "%s: compat arrival offset %0d", where, arrival_offset));
+
+      // the mode changes while the signal is lost, and the line moves by the
+      // new offset
+      run_to_frame_word(2, 1000);
+      sd_low = 1'b1;
+      run_words(30 + int'($urandom_range(20, 0)));
+      check(status.state == HBL_SYNC_HUNT && status.los, $sformatf("%s: no loss", where));
+      ctrl.compat = 1'b0;
+      phase -= offsets[i];
+      if (phase < 0) begin
+        phase += W;
+        cur_j--;
+      end
+      run_words(10);
+      sd_low = 1'b0;
+      run_words(40);
+      check(status.state == HBL_SYNC_HUNT && !status.los && !compat, $sformatf(
+            "%s: not hunting in internal mode", where));
+
+      run_to_frame_word(4, 200);
+      check(status.state == HBL_SYNC_SYNC && count_gained == 2 && first_sof_frame == 4, $sformatf(
+            "%s: relock at frame %0d", where, first_sof_frame));
+      check(slips_seen == slips[i], $sformatf("%s: %0d slips", where, slips_seen));
+      check(int'(status.bit_offset) == offsets[i], $sformatf(
+            "%s: reported as %0d", where, status.bit_offset));
+      check(int'(arrival_offset) == expected, $sformatf(
+            "%s: arrival offset %0d, expected %0d", where, arrival_offset, expected));
+      run_to_frame_word(6, 100);
+      check(status.state == HBL_SYNC_SYNC && count_missed == 0 && int'(arrival_offset) == expected,
+            $sformatf("%s: sync or arrival offset not held", where));
+    end
+    $display("mode change: %0d relocks in internal mode keep the slips, %0d past W - 1",
+             $size(slips), carried);
+  endtask
+
   task automatic test_distance();
     for (int distance = 0; distance <= 5; distance++) begin
       int allowed;
@@ -849,6 +929,7 @@ module tb_sync #(
     test_offsets();
     test_compat();
     test_compat_wrap();
+    test_mode_change();
     test_distance();
     test_confirm();
     test_decoys();
