@@ -160,6 +160,8 @@ module hbl_onu_phy #(
   // downstream: alignment and frame sync
 
   localparam int unsigned OFFSET_BITS = hbl_pkg::offset_bits(Cfg);
+  localparam int unsigned ARRIVAL_BITS = OFFSET_BITS + 1;
+  localparam int unsigned MARK_OFFSET_BITS = hbl_pkg::ARRIVAL_OFFSET_BITS;
   localparam int unsigned PICKS = hbl_pkg::SYNC_CANDIDATES;
 
   logic compat;
@@ -201,30 +203,32 @@ module hbl_onu_phy #(
   logic [W-1:0] sync_data;
   hbl_pkg::hbl_ds_side_t sync_side;
   hbl_pkg::hbl_ds_loss_t loss;
+  logic [ARRIVAL_BITS-1:0] arrival_offset;
 
   hbl_frame_sync #(
       .Cfg(Cfg)
   ) u_frame_sync (
-      .clk        (clk_line),
-      .rst_n      (line_rst_n),
-      .ctrl       (sync_ctrl),
-      .compat     (compat),
-      .match      (match),
-      .pick_valid (pick_valid),
-      .pick_offset(pick_offset),
-      .next_sd    (next_sd),
-      .next_flat  (next_flat),
-      .word       (word),
-      .slip_offset(slip_offset),
-      .hunting    (hunting),
-      .sel_offset (sel_offset),
-      .slip_load  (slip_load),
-      .slip_count (slip_count),
-      .out_data   (sync_data),
-      .out_side   (sync_side),
-      .loss       (loss),
-      .status     (sync_status),
-      .events     (sync_events)
+      .clk           (clk_line),
+      .rst_n         (line_rst_n),
+      .ctrl          (sync_ctrl),
+      .compat        (compat),
+      .match         (match),
+      .pick_valid    (pick_valid),
+      .pick_offset   (pick_offset),
+      .next_sd       (next_sd),
+      .next_flat     (next_flat),
+      .word          (word),
+      .slip_offset   (slip_offset),
+      .hunting       (hunting),
+      .sel_offset    (sel_offset),
+      .slip_load     (slip_load),
+      .slip_count    (slip_count),
+      .out_data      (sync_data),
+      .out_side      (sync_side),
+      .loss          (loss),
+      .status        (sync_status),
+      .arrival_offset(arrival_offset),
+      .events        (sync_events)
   );
 
   // downstream: PSBd and descrambler
@@ -329,9 +333,9 @@ module hbl_onu_phy #(
   // edge that sampled the PSync's first bit, and the offset is already held
   hbl_pkg::hbl_psync_mark_t psync_mark;
 
-  assign psync_mark.valid      = sync_side.sof;
-  assign psync_mark.frame_tag  = sync_side.frame_tag;
-  assign psync_mark.bit_offset = sync_status.bit_offset;
+  assign psync_mark.valid          = sync_side.sof;
+  assign psync_mark.frame_tag      = sync_side.frame_tag;
+  assign psync_mark.arrival_offset = MARK_OFFSET_BITS'(arrival_offset);
 
   // upstream: time base
 
@@ -467,7 +471,7 @@ module hbl_onu_phy #(
     mark_window = {
       rx_history[MARK_LATENCY], rx_history[MARK_LATENCY-1], rx_history[MARK_LATENCY-2]
     };
-    mark_offset = compat ? 0 : 32'(psync_mark.bit_offset);
+    mark_offset = compat ? 0 : 32'(sync_status.bit_offset);
     mark_bits = mark_window[MARK_WINDOW-1-mark_offset-:PSYNC_BITS] ^ hbl_pkg::PSYNC;
     mark_distance = $countones(mark_bits);
   end
@@ -482,6 +486,27 @@ module hbl_onu_phy #(
       sync_status.bit_offset
   ))
   else $error("PSync mark with an offset that is still changing");
+
+  // The arrival offset is summed from the lock offset one edge after the
+  // status offset is loaded, so it settles exactly at the first mark of a
+  // sync. From there it must hold until sync is lost.
+  logic mark_held_q;
+
+  always_ff @(posedge clk_line or negedge line_rst_n) begin
+    if (!line_rst_n) begin
+      mark_held_q <= 1'b0;
+    end else if (sync_status.state != hbl_pkg::HBL_SYNC_SYNC) begin
+      mark_held_q <= 1'b0;
+    end else if (psync_mark.valid) begin
+      mark_held_q <= 1'b1;
+    end
+  end
+
+  ap_mark_arrival_stable :
+  assert property (@(posedge clk_line) disable iff (!line_rst_n) mark_held_q |-> $stable(
+      psync_mark.arrival_offset
+  ))
+  else $error("PSync mark with an arrival offset that changed in sync");
 `endif
 
 endmodule
