@@ -24,6 +24,7 @@ module hbl_tod #(
   localparam int unsigned NS_SUM_BITS = 33;
   localparam int unsigned NS_LOW_BITS = 16;
   localparam int unsigned OFFSET_BITS = offset_bits(Cfg);
+  localparam int unsigned ARRIVAL_BITS = OFFSET_BITS + 1;
 
   // The mark_valid_q flop first sees the mark at edge e + MARK_LATENCY + 1
   // and arrival stage 3 samples the time two edges later, at t(e + BACK_EDGES).
@@ -38,6 +39,8 @@ module hbl_tod #(
   localparam int unsigned BACK_LOW_BITS = TOD_INCR_BITS / 2;
   localparam int unsigned BACK_HIGH_BITS = BACK_INCR_BITS - BACK_LOW_BITS;
   localparam int unsigned ELAPSED_BITS = DELTA_BITS + OFFSET_BITS;
+  localparam int unsigned PRODUCT_ROWS = ARRIVAL_BITS + 1;
+  localparam int unsigned EARLY_ROWS = (PRODUCT_ROWS + 1) / 2;
   localparam int unsigned SPLIT_BITS = 20;
   localparam int unsigned DISTANCE_LOW_BITS = SFC_BITS / 2;
   localparam int unsigned DISTANCE_HIGH_BITS = SFC_BITS - DISTANCE_LOW_BITS;
@@ -60,12 +63,18 @@ module hbl_tod #(
   typedef logic signed [NS_SUM_BITS-1:0] ns_sum_t;
   typedef ns_sum_t [WRAPS-1:0] ns_sums_t;
   typedef logic [SFC_BITS-1:0] sfc_t;
+  typedef logic [ELAPSED_BITS-1:0] elapsed_t;
 
   typedef struct packed {
     ns_t  ns;
     logic up;
     logic down;
   } ns_wrap_t;
+
+  typedef struct packed {
+    elapsed_t sum;
+    elapsed_t carry;
+  } carry_save_t;
 
   typedef struct packed {
     logic                      frame;
@@ -101,6 +110,14 @@ module hbl_tod #(
     end else begin
       result.ns = sums[WRAP_DOWN][TOD_NS_BITS-1:0];
     end
+    return result;
+  endfunction
+
+  // one 3:2 compressor level
+  function automatic carry_save_t compress(carry_save_t value, elapsed_t row);
+    carry_save_t result;
+    result.sum   = value.sum ^ value.carry ^ row;
+    result.carry = ((value.sum & value.carry) | (value.sum & row) | (value.carry & row)) << 1;
     return result;
   endfunction
 
@@ -227,14 +244,16 @@ module hbl_tod #(
 
   // arrival stage 1: offset times increment, less the edges since the mark
 
-  // The delta is o * incr / W - back_incr_q. Stage 1 forms W times it as a
+  // The delta is d * incr / W - back_incr_q. Stage 1 forms W times it as a
   // sum and a carry word and adds their low SPLIT_BITS, and stage 2 adds the
   // rest, so that no carry runs the full width in one edge.
-  logic [OFFSET_BITS-1:0] offset;
-  logic [ELAPSED_BITS-1:0] elapsed_row;
-  logic [ELAPSED_BITS-1:0] elapsed_sum;
-  logic [ELAPSED_BITS-1:0] elapsed_carry;
-  logic [ELAPSED_BITS-1:0] elapsed_carry_next;
+  logic [ARRIVAL_BITS-1:0] offset;
+  elapsed_t [PRODUCT_ROWS-1:0] product_rows;
+  carry_save_t early;
+  carry_save_t late;
+  carry_save_t product;
+  elapsed_t elapsed_sum;
+  elapsed_t elapsed_carry;
   logic [SPLIT_BITS+1:0] elapsed_low;
   logic [SPLIT_BITS+1:0] elapsed_low_q;
   logic [ELAPSED_BITS-1:SPLIT_BITS] elapsed_sum_q;
@@ -245,21 +264,30 @@ module hbl_tod #(
   logic mark_valid_q;
   logic [FRAME_TAG_BITS-1:0] mark_tag_q;
 
-  assign offset = psync_mark.bit_offset[OFFSET_BITS-1:0];
+  assign offset = psync_mark.arrival_offset[ARRIVAL_BITS-1:0];
 
-  // the negated edge product enters as its complement, and its +1 as the
-  // constant added to the low part
+  // The negated edge product enters as its complement, and its +1 as the
+  // constant added to the low part. The rows are reduced in two chains that
+  // are merged at the end, so that the seven or eight rows take four
+  // compressor levels.
   always_comb begin
-    elapsed_sum   = ~(ELAPSED_BITS'(back_incr_q) << OFFSET_BITS);
-    elapsed_carry = '0;
-    for (int j = 0; j < OFFSET_BITS; j++) begin
-      elapsed_row = offset[j] ? ELAPSED_BITS'(incr_q) << j : '0;
-      elapsed_carry_next = ((elapsed_sum & elapsed_carry) | (elapsed_sum & elapsed_row) |
-          (elapsed_carry & elapsed_row)) << 1;
-      elapsed_sum = elapsed_sum ^ elapsed_carry ^ elapsed_row;
-      elapsed_carry = elapsed_carry_next;
+    product_rows[0] = ~(elapsed_t'(back_incr_q) << OFFSET_BITS);
+    for (int j = 0; j < ARRIVAL_BITS; j++) begin
+      product_rows[j+1] = offset[j] ? elapsed_t'(incr_q) << j : '0;
     end
+    early = '{sum: product_rows[0], carry: product_rows[1]};
+    for (int j = 2; j < EARLY_ROWS; j++) begin
+      early = compress(early, product_rows[j]);
+    end
+    late = '{sum: product_rows[EARLY_ROWS], carry: product_rows[EARLY_ROWS+1]};
+    for (int j = EARLY_ROWS + 2; j < PRODUCT_ROWS; j++) begin
+      late = compress(late, product_rows[j]);
+    end
+    product = compress(compress(early, late.sum), late.carry);
   end
+
+  assign elapsed_sum = product.sum;
+  assign elapsed_carry = product.carry;
 
   assign elapsed_low = (SPLIT_BITS + 2)'(elapsed_sum[SPLIT_BITS-1:0]) +
       (SPLIT_BITS + 2)'(elapsed_carry[SPLIT_BITS-1:0]) + (SPLIT_BITS + 2)'(1);
@@ -525,7 +553,7 @@ module hbl_tod #(
 `ifndef SYNTHESIS
   logic unused_inputs;
   assign unused_inputs = ^{
-    psync_mark.bit_offset,
+    psync_mark.arrival_offset,
     elapsed[OFFSET_BITS-1:0],
     frame_info.ponid,
     frame_info.ponid_ok,
@@ -540,6 +568,8 @@ module hbl_tod #(
     else $fatal(1, "10^9 has set bits below the increment's nanoseconds");
     assert (BACK_EDGES + VERDICT_DELAY < CAPTURE_WINDOW)
     else $fatal(1, "mark latency too long for the capture window");
+    assert (TOD_INCR_BITS + ARRIVAL_BITS < ELAPSED_BITS)
+    else $fatal(1, "offset product too wide for the elapsed sum");
   end
 
   // time order

@@ -6,7 +6,7 @@ module tb_tod #(
 
   localparam hbl_cfg_t Cfg = (WIDTH == 32) ? HBL_CFG_XGSPON_W32 : HBL_CFG_XGSPON_W64;
   localparam int W = WIDTH;
-  localparam int OFFSET_BITS = offset_bits(Cfg);
+  localparam int OFFSET_LAST = 2 * W - 2;
 
   localparam int MARK_LATENCY = int'(psync_mark_latency(Cfg));
   localparam int CAPTURE_WINDOW = 64;
@@ -205,13 +205,14 @@ module tb_tod #(
   int psync_offset[4];
 
   // The rings hold the time after each edge, so t(e) and the increment
-  // added at edge e are found at e - 1.
+  // added at edge e are found at e - 1. The arrival is t(e) + floor(d x
+  // increment / W).
   function automatic hbl_tod_time_t arrival(logic [FRAME_TAG_BITS-1:0] tag);
     longint previous_edge;
     wide_t  value;
     previous_edge = psync_edge[tag] - 1;
     value = time_ring[slot(previous_edge)];
-    value += (wide_t'(psync_offset[tag]) * wide_t'(incr_ring[slot(previous_edge)])) >> OFFSET_BITS;
+    value += wide_t'(psync_offset[tag]) * wide_t'(incr_ring[slot(previous_edge)]) / wide_t'(W);
     return from_wide(value % TIME_SPAN);
   endfunction
 
@@ -375,7 +376,7 @@ module tb_tod #(
     psync_offset[tag] = offset;
     mark.valid = 1'b1;
     mark.frame_tag = tag;
-    mark.bit_offset = MAX_OFFSET_BITS'(offset);
+    mark.arrival_offset = ARRIVAL_OFFSET_BITS'(offset);
     mark_plan[mark_at] = mark;
     info.valid = 1'b1;
     info.frame_tag = tag;
@@ -394,11 +395,13 @@ module tb_tod #(
     int offset;
     gap = int'($urandom_range(CAPTURE_WINDOW - MARK_LATENCY - 1, 1));
     case ($urandom_range(
-        3, 0
+        5, 0
     ))
       0: offset = 0;
       1: offset = W - 1;
-      default: offset = int'($urandom_range(W - 1, 0));
+      2: offset = W;
+      3: offset = OFFSET_LAST;
+      default: offset = int'($urandom_range(OFFSET_LAST, 0));
     endcase
     frame(sfc, sfc_ok, offset, gap, QUIET);
   endtask
@@ -546,8 +549,8 @@ module tb_tod #(
       check_capture("after the commit");
     end
 
-    // earliest frame result and every offset
-    for (int offset = 0; offset < W; offset++) begin
+    // earliest frame result and every arrival offset
+    for (int offset = 0; offset <= OFFSET_LAST; offset++) begin
       target = SFC_BITS'(random64());
       arm(target);
       frame(target, 1'b1, offset, 1, QUIET);
@@ -563,7 +566,7 @@ module tb_tod #(
       ctrl.set_ns = TOD_NS_BITS'(NS_PER_SECOND - 1 - int'($urandom_range(100, 0)));
       pulse(1'b1, 1'b0, 1'b1, 1'b0, 1'b0);
       scramble_staged();
-      frame(target, 1'b1, int'($urandom_range(W - 1, 0)), 1, CAPTURE_WINDOW + 1);
+      frame(target, 1'b1, int'($urandom_range(OFFSET_LAST, 0)), 1, CAPTURE_WINDOW + 1);
       check_capture("set and rate 65 edges before");
     end
     $display("capture values: %0d captures committed", model_commits);
