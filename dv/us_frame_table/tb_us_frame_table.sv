@@ -8,20 +8,20 @@ module tb_us_frame_table;
   localparam int SETTLE = 6;
   localparam int MIN_DROPPED = 200;
 
-  logic                                          clk;
-  logic                                          rst_n;
-  hbl_us_ctrl_t                                  ctrl;
-  hbl_frame_info_t                               frame_info;
-  logic            [         US_TIME_BITS+1:0]   line_now;
-  hbl_psync_mark_t                               psync_mark;
-  logic                                          clear;
-  logic            [              ENTRIES-1:0]   valid;
-  logic            [ENTRIES-1:0][SFC_LOW_BITS-1:0] sfc_low;
-  logic            [ENTRIES-1:0][US_TIME_BITS-1:0] start;
-  logic                                          insert;
-  logic                                          insert_timed;
-  logic            [         SFC_LOW_BITS-1:0]   insert_sfc_low;
-  logic            [ENTRIES-1:0][US_TIME_BITS-1:0] start_next;
+  logic                                                 clk;
+  logic                                                 rst_n;
+  hbl_us_ctrl_t                                         ctrl;
+  hbl_frame_info_t                                      frame_info;
+  logic            [US_TIME_BITS+1:0]                   line_now;
+  hbl_psync_mark_t                                      psync_mark;
+  logic                                                 clear;
+  logic            [     ENTRIES-1:0]                   valid;
+  logic            [     ENTRIES-1:0][SFC_LOW_BITS-1:0] sfc_low;
+  logic            [     ENTRIES-1:0][US_TIME_BITS-1:0] start;
+  logic                                                 insert;
+  logic                                                 insert_timed;
+  logic            [SFC_LOW_BITS-1:0]                   insert_sfc_low;
+  logic            [     ENTRIES-1:0][US_TIME_BITS-1:0] start_next;
 
   hbl_us_frame_table #(
       .Cfg(Cfg)
@@ -118,9 +118,9 @@ module tb_us_frame_table;
       model_clear();
     end
     @(negedge clk);
-    clear = 1'b0;
-    psync_mark.valid     = 1'b1;
-    psync_mark.frame_tag = tag;
+    clear                 = 1'b0;
+    psync_mark.valid      = 1'b1;
+    psync_mark.frame_tag  = tag;
     psync_mark.bit_offset = MAX_OFFSET_BITS'($urandom_range(Cfg.width - 1));
     idle(gap);
     if (clear_at == 1) begin
@@ -167,14 +167,14 @@ module tb_us_frame_table;
 
   initial begin
     logic [SFC_BITS-1:0] sfc;
-    rst_n      = 1'b0;
-    ctrl       = '0;
-    psync_mark = '0;
-    frame_info = '0;
-    clear      = 1'b0;
-    inserted   = 0;
-    dropped    = 0;
-    checks     = 0;
+    rst_n       = 1'b0;
+    ctrl        = '0;
+    psync_mark  = '0;
+    frame_info  = '0;
+    clear       = 1'b0;
+    inserted    = 0;
+    dropped     = 0;
+    checks      = 0;
     insert_seen = 0;
     foreach (table_model[i]) begin
       table_model[i].valid   = 0;
@@ -195,8 +195,9 @@ module tb_us_frame_table;
       if (choice == 0) sfc = SFC_BITS'($urandom());
       else if (choice != 1) sfc = sfc + 1'b1;
       if (choice == 2) stale_result(FRAME_TAG_BITS'(n), sfc);
-      else frame(FRAME_TAG_BITS'(n), sfc, $urandom_range(7) != 0,
-                 choice == 3 ? 0 : choice == 4 ? 1 : choice == 5 ? 2 : -1);
+      else
+        frame(FRAME_TAG_BITS'(n), sfc, $urandom_range(7) != 0,
+              choice == 3 ? 0 : choice == 4 ? 1 : choice == 5 ? 2 : -1);
     end
 
     if (insert_seen != inserted) $fatal(1, "%0d inserts, expected %0d", insert_seen, inserted);
