@@ -45,7 +45,7 @@ module hbl_us_frame_table #(
       arrival_q <= '0;
     end else if (psync_mark.valid) begin
       arrival_q[psync_mark.frame_tag] <= line_now - MARK_BACKSTEP +
-          line_time_t'(psync_mark.bit_offset);
+          line_time_t'(psync_mark.arrival_offset);
     end
   end
 
