@@ -249,7 +249,7 @@ module tb_fv_grant_sched #(
     if (sync_status.state == HBL_SYNC_SYNC && edge_count % FRAME_EDGES == 0) begin
       psync_mark.valid = 1'b1;
       psync_mark.frame_tag = tag_next;
-      psync_mark.bit_offset = MAX_OFFSET_BITS'($urandom_range(W - 1, 0));
+      psync_mark.arrival_offset = ARRIVAL_OFFSET_BITS'($urandom_range(W - 1, 0));
     end
     if (sync_status.state == HBL_SYNC_SYNC && edge_count % FRAME_EDGES == 20) begin
       frame_info.valid = 1'b1;

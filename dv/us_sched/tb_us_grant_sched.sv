@@ -772,7 +772,7 @@ module tb_us_grant_sched #(
         if (edge_n + 1 == frame_mark_edge) begin
           psync_mark.valid <= 1'b1;
           psync_mark.frame_tag <= FRAME_TAG_BITS'(frames.size() - 1);
-          psync_mark.bit_offset <= MAX_OFFSET_BITS'(frame_offset);
+          psync_mark.arrival_offset <= ARRIVAL_OFFSET_BITS'(frame_offset);
         end
         if (edge_n + 1 == frame_info_edge) begin
           frame_info.valid <= 1'b1;
