@@ -465,9 +465,14 @@ The upstream tests (``dv/onu/onu_us_env.*``) put bandwidth maps into the
 frames and drive the SDU source ports from the model's SDU source, which
 answers each request after a random latency of 1 to 40 cycles unless a test
 fixes it. The Alloc-ID table, the PHY's profiles, ``FEC_CTRL`` and the
-upstream registers are written before the line starts. Every upstream test
-checks the following:
+upstream registers are written before the line starts. Each frame's arrival
+T = eW + s + o is taken from the word that the SerDes model delivers with
+the PSync's first bit, with the slips applied to that word, so it follows
+slips, losses of signal and mode changes. Every upstream test checks the
+following:
 
+* ``rx_slip`` pulses only while ``SYNC_CTRL.compat`` is 1, at least 32
+  cycles apart;
 * each grant descriptor on the link between the bandwidth map and the PHY
   equals the bench's framing sublayer model's, serial-number delay and
   drops included, in order, and the allocation lists that the packets are

@@ -176,6 +176,10 @@ class Serdes {
   void set_slip_latency(unsigned cycles) { slip_latency_ = cycles; }
   void slip_pulse(uint64_t cycle);
   uint64_t slips() const { return slips_; }
+  // slips applied since the line reset, modulo W, and the line bit that the
+  // next word starts with
+  unsigned slip_phase() const { return phase_; }
+  int64_t next_line_bit() const { return cursor_; }
   // returns to the word boundary of no slip and drops the slips not yet applied
   void line_reset();
 

@@ -52,7 +52,9 @@ OnuUsEnv::OnuUsEnv(OnuBench& onu_bench, const SduSourceOptions& source_options)
   // the bench's own line-output handler runs the descriptor scoreboard
   // before this one
   inner_rx_ = h.rx_source;
+  inner_cycle_ = h.on_line_cycle;
   h.rx_source = [this](uint64_t cycle, uint64_t& data, bool& sd) { on_rx(cycle, data, sd); };
+  h.on_line_cycle = [this](uint64_t cycle, const AxiBeat* beat, bool slip) { on_cycle(cycle, beat, slip); };
   h.us_source = [this](uint64_t cycle, LineInputs& in) { on_inputs(cycle, in); };
   bench.on_outputs = [this](const LineOutputs& out) { on_outputs(out); };
   bench.on_grant = [this](const BwmapGrant& grant) { take_grant(grant); };
@@ -60,6 +62,7 @@ OnuUsEnv::OnuUsEnv(OnuBench& onu_bench, const SduSourceOptions& source_options)
 
 OnuUsEnv::~OnuUsEnv() {
   h.rx_source = inner_rx_;
+  h.on_line_cycle = inner_cycle_;
   h.us_source = nullptr;
   bench.on_outputs = nullptr;
   bench.on_grant = nullptr;
@@ -210,6 +213,14 @@ void OnuUsEnv::set_ind(uint32_t value) {
   ind_ = value & (HBL_XGTC_IND_DYING_GASP_MASK | HBL_XGTC_IND_RESERVED_MASK);
 }
 
+void OnuUsEnv::set_sync(const SyncConfig& config) {
+  bench.write(HBL_SYNC_CTRL_OFFSET, config.to_register());
+  bench.phy.set_sync_config(config);
+  sync_ = config;
+  sync_written_ = config;
+  sync_set_ = true;
+}
+
 void OnuUsEnv::enable() {
   bench.write(HBL_US_CTRL_OFFSET, HBL_US_CTRL_ENABLE_MASK);
   config_.enable = true;
@@ -256,27 +267,34 @@ void OnuUsEnv::run_out(uint64_t extra_cycles) {
   while ((!pending_.empty() || !bursts_.empty()) && h.line_cycle() < limit) h.run_line_cycles(256);
 }
 
-// frame arrivals, from the line's layout: no slips and no drops
-void OnuUsEnv::compute_arrivals() {
+// Frame arrivals from the word just delivered, T = eW + s + o, so that
+// slips, drops and lost words move them as they move the line.
+void OnuUsEnv::take_word(uint64_t cycle, bool lost) {
   const auto& frames = bench.line.frames();
-  const unsigned width = build_.width;
-  while (arrivals_.size() < frames.size()) {
+  const int64_t width = int64_t(build_.width);
+  const int64_t end = bench.serdes.next_line_bit();
+  while (arrivals_.size() < frames.size() && int64_t(frames[arrivals_.size()].line_bit) < end) {
     const TxFrame& frame = frames[arrivals_.size()];
-    Arrival arrival;
-    arrival.psync_edge = uint64_t(start_cycle_) + bench.serdes.word_of(frame.line_bit);
-    arrival.arrival = int64_t(arrival.psync_edge) * width + bench.serdes.offset_of(frame.line_bit);
+    const int64_t position = int64_t(frame.line_bit) - (end - width);
+    FrameArrival arrival;
+    arrival.psync_edge = cycle;
+    arrival.phase = bench.serdes.slip_phase();
+    arrival.position = unsigned(std::max<int64_t>(position, 0));
+    arrival.arrival = int64_t(cycle) * width + arrival.phase + arrival.position;
     arrival.sfc = frame.spec.sfc;
+    arrival.lost = lost || position < 0;
     arrivals_.push_back(arrival);
+    frame_arrived(arrivals_.size() - 1);
   }
 }
 
-// With the confirm count of 1 the first frame after the start or a line
-// reset is the candidate and the ones after it are in sync, which gives
-// the PHY's frame table.
+// With the confirm count of 1 the first frame after the start, a line
+// reset or a loss of signal is the candidate and the ones after it are in
+// sync, in either mode, which gives the PHY's frame table.
 void OnuUsEnv::frame_arrived(size_t index) {
-  Arrival& arrival = arrivals_[index];
+  FrameArrival& arrival = arrivals_[index];
   arrival.epoch = epoch_;
-  if (h.line_reset()) return;
+  if (h.line_reset() || arrival.lost) return;
   if (loss_ && arrival.psync_edge >= loss_edge_ && arrival.psync_edge <= loss_end_edge_) return;
   if (candidate_) {
     candidate_ = false;
@@ -335,16 +353,53 @@ void OnuUsEnv::on_rx(uint64_t cycle, uint64_t& data, bool& sd) {
   if (start_cycle_ < 0 && bench.serdes.started() && bench.serdes.words_since_start() == 0) {
     start_cycle_ = int64_t(cycle);
   }
-  if (start_cycle_ >= 0) {
-    compute_arrivals();
-    while (arrived_ < arrivals_.size() && arrivals_[arrived_].psync_edge <= cycle) frame_arrived(arrived_++);
-  }
   inner_rx_(cycle, data, sd);
+  if (start_cycle_ >= 0) take_word(cycle, !sd);
+}
+
+// rx_slip: compatibility mode only, at least 32 cycles apart, and applied
+// by the bench's SerDes
+void OnuUsEnv::on_cycle(uint64_t cycle, const AxiBeat* beat, bool slip) {
+  if (slip && !h.line_reset()) {
+    ++slips_;
+    if (!sync_.compat) fail("rx_slip pulsed at edge " + std::to_string(cycle) + " in internal mode");
+    if (last_slip_edge_ >= 0 && int64_t(cycle) < last_slip_edge_ + 32) {
+      fail("rx_slip pulses at edges " + std::to_string(last_slip_edge_) + " and " + std::to_string(cycle));
+    }
+    last_slip_edge_ = int64_t(cycle);
+  }
+  if (inner_cycle_) inner_cycle_(cycle, beat, slip);
+}
+
+void OnuUsEnv::check_sync(const std::string& where) {
+  const uint32_t status = bench.read(HBL_SYNC_STATUS_OFFSET);
+  const FrameArrival* synced = nullptr;
+  for (size_t i = arrivals_.size(); i-- > 0 && !synced;) {
+    if (arrivals_[i].in_sync && arrivals_[i].epoch == epoch_) synced = &arrivals_[i];
+  }
+  if (!synced) {
+    fail(where + ": no frame in sync to check SYNC_STATUS " + hex(status) + " against");
+    return;
+  }
+  const unsigned width = build_.width;
+  const unsigned expected = sync_.compat ? unsigned(slips_ % width) : synced->position;
+  const unsigned state = HBL_FIELD_GET(status, HBL_SYNC_STATUS_STATE);
+  const unsigned offset = HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET);
+  if (state != HBL_SYNC_STATE_SYNC || HBL_FIELD_GET(status, HBL_SYNC_STATUS_LOS) || offset != expected) {
+    fail(where + ": SYNC_STATUS " + hex(status) + " (state " + std::to_string(state) + ", bit_offset " +
+         std::to_string(offset) + "), expected sync at bit offset " + std::to_string(expected) + " (" +
+         std::to_string(slips_) + " slips, frame at bit " + std::to_string(synced->position) + " of its word)");
+  }
+  if (sync_.compat && (synced->position != 0 || synced->phase != slips_ % width)) {
+    fail(where + ": after " + std::to_string(slips_) + " slips the frame is at bit " +
+         std::to_string(synced->position) + " of words slipped by " + std::to_string(synced->phase) +
+         ", not at bit 0");
+  }
 }
 
 UsFrameTable OnuUsEnv::table_at(uint64_t edge) const {
   UsFrameTable table(build_.table_frames());
-  for (const Arrival& arrival : arrivals_) {
+  for (const FrameArrival& arrival : arrivals_) {
     if (!arrival.in_sync || arrival.epoch != epoch_ || arrival.psync_edge >= edge) continue;
     UsFrameTiming timing;
     timing.sfc = arrival.sfc;
@@ -959,9 +1014,7 @@ bool OnuUsEnv::mid_answer() const {
 }
 
 uint64_t OnuUsEnv::frame_position() const {
-  uint64_t last = 0;
-  for (size_t i = 0; i < arrived_; ++i) last = arrivals_[i].psync_edge;
-  return h.line_cycle() - last;
+  return h.line_cycle() - (arrivals_.empty() ? 0 : arrivals_.back().psync_edge);
 }
 
 void OnuUsEnv::line_reset(unsigned cycles) {
@@ -984,6 +1037,8 @@ void OnuUsEnv::line_reset(unsigned cycles) {
   lost_bytes_.assign(alloc_ids_, 0);
   ++epoch_;
   candidate_ = true;
+  slips_ = 0;
+  last_slip_edge_ = -1;
   h.run_line_cycles(cycles);
   h.set_line_reset(false);
 
@@ -996,6 +1051,7 @@ void OnuUsEnv::line_reset(unsigned cycles) {
   banks_ = {};
   bank_in_force_ = 0;
   staged_delay_ = 0;
+  sync_ = SyncConfig();
   h.run_line_cycles(16);
   h.run_pclk_cycles(16);
   bench.configure(written, next_sfc());
@@ -1003,6 +1059,7 @@ void OnuUsEnv::line_reset(unsigned cycles) {
 }
 
 void OnuUsEnv::write_config() {
+  if (sync_set_) set_sync(sync_written_);
   if (profiles_set_) set_profiles(profiles_);
   if (profile_count_written_ != 0) set_profile_count(profile_count_written_);
   set_fec(fec_);

@@ -109,6 +109,9 @@ class OnuUsEnv {
   void set_profile_count(uint32_t value);
   void set_laser(unsigned lead, unsigned lag);
   void set_issue_lead(uint32_t value);
+  // SYNC_CTRL, in the design and in the PHY model, which take it while the
+  // synchronizer hunts
+  void set_sync(const SyncConfig& config);
   void set_ind(uint32_t value);
   // the dying_gasp input, held for the whole run
   void set_dying_gasp(bool asserted) { dying_gasp_ = asserted; }
@@ -144,6 +147,28 @@ class OnuUsEnv {
   // ended may be ABANDONED, with any tx_en and tx_data in their window from
   // the loss on. Their packets must still be built in full.
   void signal_loss(uint64_t words);
+  // SYNC_STATUS in sync, with the bit offset of the last frame that the
+  // arrivals put in sync: the slips modulo W in compatibility mode, where
+  // that frame must lie at bit 0 of its word, and its position otherwise
+  void check_sync(const std::string& where);
+  // rx_slip pulses since the line reset
+  uint64_t slips() const { return slips_; }
+
+  // a frame as the deserializer delivered it: the edge of the word holding
+  // the PSync's first bit, the slips applied to that word modulo W, the
+  // bit's position in it and the arrival T from the three
+  struct FrameArrival {
+    uint64_t psync_edge = 0;
+    unsigned phase = 0;
+    unsigned position = 0;
+    int64_t arrival = 0;
+    uint64_t sfc = 0;
+    bool lost = false;  // its first PSync bit came in a lost word
+    bool in_sync = false;
+    uint64_t epoch = 0;
+  };
+  const std::vector<FrameArrival>& arrivals() const { return arrivals_; }
+
   // a burst's bits are on the line, or an SDU answer is being taken
   bool in_burst() const;
   bool mid_answer() const;
@@ -162,13 +187,6 @@ class OnuUsEnv {
   size_t ploam_queued() const { return ploam_fifo_.size(); }
 
  private:
-  struct Arrival {
-    uint64_t psync_edge = 0;
-    int64_t arrival = 0;
-    uint64_t sfc = 0;
-    bool in_sync = false;
-    uint64_t epoch = 0;
-  };
   struct Pending {
     ExpectedBurst burst;
     uint64_t accepted = 0;
@@ -203,12 +221,13 @@ class OnuUsEnv {
   };
 
   void on_rx(uint64_t cycle, uint64_t& data, bool& sd);
+  void on_cycle(uint64_t cycle, const AxiBeat* beat, bool slip);
   void on_inputs(uint64_t cycle, LineInputs& in);
   void on_outputs(const LineOutputs& out);
   void take_grant(const BwmapGrant& predicted);
   uint64_t next_sfc() const;
   void check_lost();
-  void compute_arrivals();
+  void take_word(uint64_t cycle, bool lost);
   void frame_arrived(size_t index);
   void write_config();
   UsFrameTable table_at(uint64_t edge) const;
@@ -224,6 +243,7 @@ class OnuUsEnv {
   void fail(const std::string& what) const;
 
   std::function<void(uint64_t, uint64_t&, bool&)> inner_rx_;
+  std::function<void(uint64_t, const AxiBeat*, bool)> inner_cycle_;
   UsBuild build_;
   UsRules rules_;
   UsScheduler scheduler_;
@@ -238,14 +258,18 @@ class OnuUsEnv {
   unsigned ploam_tx_depth_ = 0;
   bool started_ = false;
   int64_t start_cycle_ = -1;
-  std::vector<Arrival> arrivals_;
-  size_t arrived_ = 0;
+  std::vector<FrameArrival> arrivals_;
   uint64_t epoch_ = 0;  // line resets so far
   bool candidate_ = true;  // the next frame seen is the sync candidate
   bool lost_any_ = false;
   bool loss_ = false;
   uint64_t loss_edge_ = 0;
   uint64_t loss_end_edge_ = 0;
+  SyncConfig sync_;
+  SyncConfig sync_written_;
+  bool sync_set_ = false;
+  uint64_t slips_ = 0;
+  int64_t last_slip_edge_ = -1;
 
   // configuration as written, for the rewrite after a line reset
   std::vector<UsProfile> profiles_;
