@@ -60,6 +60,32 @@ uint32_t spacing_words(const OnuUsEnv& env, unsigned repeats, unsigned next_repe
   return uint32_t(std::max<int64_t>(window, starts));
 }
 
+// Two bursts of one allocation each in the first half of the frame, so
+// that every window has ended long before the PSync of the frame after next.
+std::vector<Allocation> two_bursts(Harness& h, const OnuUsEnv& env, const std::vector<uint32_t>& ids) {
+  const uint32_t unit = env.rules().unit_words;
+  const uint32_t half = env.frame_words() / 2;
+  const unsigned profile_choices = std::min(4u, h.profiles());
+  std::vector<Allocation> map;
+  uint32_t cursor = 16 + uint32_t(h.random_below(half / 4));
+  for (unsigned b = 0; b < 2; ++b) {
+    const uint32_t start = (cursor + unit - 1) / unit;
+    const uint32_t size = 1 + uint32_t(h.random_below(48));
+    map.push_back(timing_structure(ids[h.random_below(ids.size())], start, size,
+                                   unsigned(h.random_below(profile_choices)), h.random_below(2) == 0, false));
+    const uint32_t words = 2 + unit * size;
+    cursor = start * unit + words + (words + kUsCodewordWords - 1) / kUsCodewordWords * kUsParityWords + 24 +
+             uint32_t(h.random_below(half / 4));
+  }
+  return map;
+}
+
+// a PSync position in words slipped by `slips` whose arrival offset
+// slips + position reaches the next word, or stays in its own
+unsigned psync_position(Harness& h, unsigned width, unsigned slips, bool carry) {
+  return carry ? width - slips + unsigned(h.random_below(slips)) : unsigned(h.random_below(width - slips));
+}
+
 }  // namespace
 
 // Burst timing under dense maps: every frame gives this ONU as many bursts
@@ -227,5 +253,147 @@ HBL_TEST(onu_us_timing) {
   }
   if (stats.sdus == 0 || stats.ploams_fifo == 0 || stats.ploams_default == 0 || stats.dbrus == 0) {
     h.fail("onu_us_timing: stimulus gave no SDU, FIFO PLOAMu, default PLOAMu or DBRu");
+  }
+}
+
+// Mode change after slips: the block locks in compatibility mode with the
+// PSync well into the deserializer's word, so it slips s times, then a
+// loss of signal puts it in hunt, SYNC_CTRL is written to internal mode
+// with no line reset, and the line goes on with its PSync at bit o of the
+// slipped words. Every burst after that must be timed from T = eW + s + o.
+// The second round goes back to compatibility mode, slips on from the slips
+// kept to a new s, and changes to internal mode again. One of the two
+// internal locks has s + o of W or more and the other less. Each segment of
+// the line is a candidate frame, two frames with two bursts each for this
+// ONU, and a quiet frame that the next loss cuts 2,000 cycles after its
+// PSync.
+HBL_TEST(onu_slip_mode_change) {
+  const std::clock_t cpu_start = std::clock();
+  const unsigned width = unsigned(h.width());
+  const unsigned offset = unsigned(h.random_below(width));
+  OnuBench bench(h, offset);
+  bench.serdes.set_slip_latency(1 + unsigned(h.random_below(16)));
+  SduSourceOptions options;
+  options.width = width;
+  options.seed = h.random();
+  options.latency_min = 1;
+  options.latency_max = kSourceLatencyMax;
+  const std::vector<uint32_t> indices = distinct(h, 2, bench.alloc_ids);
+  for (unsigned i = 0; i < indices.size(); ++i) {
+    TcontSource& queue = options.tconts[indices[i]];
+    queue.max_size = i == 0 ? 64 : 600;
+    queue.port_ids = distinct(h, 2, 0xFFFF);
+  }
+  OnuUsEnv env(bench, options);
+
+  SyncConfig compat;
+  compat.compat = true;
+  compat.confirm_count = 1;
+  compat.loss_count = 3;
+  SyncConfig internal = compat;
+  internal.compat = false;
+  env.set_sync(compat);
+  const uint32_t onu_id = uint32_t(h.random_below(kOnuIdBroadcast));
+  bench.configure(bench.random_config(onu_id, {}), 0);
+  const std::vector<uint32_t> ids = distinct(h, 2, 1u << 14);
+  for (unsigned i = 0; i < indices.size(); ++i) env.set_alloc_entry(indices[i], ids[i], false);
+  std::vector<UsProfile> profiles;
+  for (unsigned p = 0; p < h.profiles(); ++p) profiles.push_back(onu_profile(h, unsigned(h.random_below(4))));
+  env.set_profiles(profiles);
+  env.set_fec(unsigned(h.random_below(16)));
+  env.enable();
+
+  // slips and PSync positions of the four segments
+  const bool carry_first = h.random_below(2) == 0;
+  const unsigned first_slips = width / 4 + unsigned(h.random_below(width / 2 + 1));
+  unsigned second_slips = first_slips;
+  while (second_slips == first_slips) second_slips = width / 4 + unsigned(h.random_below(width / 2 + 1));
+  struct Segment {
+    bool compat;
+    unsigned position;  // of the PSync in the words as they arrive, before any slip of the segment
+    unsigned slips;     // modulo W once the segment is in sync
+    size_t first_frame = 0;
+  };
+  std::vector<Segment> segments = {
+      {true, first_slips, first_slips},
+      {false, psync_position(h, width, first_slips, carry_first), first_slips},
+      {true, (second_slips + width - first_slips) % width, second_slips},
+      {false, psync_position(h, width, second_slips, !carry_first), second_slips}};
+
+  // the line: each gap moves the PSync from where the last segment left it
+  bench.line.add_noise(uint64_t(width) * 300 + (first_slips + width - offset) % width);
+  unsigned left_at = 0;
+  for (size_t k = 0; k < segments.size(); ++k) {
+    Segment& segment = segments[k];
+    if (k > 0) {
+      bench.line.add_noise(uint64_t(width) * (8 + h.random_below(8)) + (segment.position + width - left_at) % width);
+    }
+    segment.first_frame = bench.line.frames().size();
+    bench.send_quiet();
+    env.send_map(two_bursts(h, env, ids));
+    env.send_map(two_bursts(h, env, ids));
+    if (k + 1 < segments.size()) bench.send_quiet();
+    left_at = segment.compat ? 0 : segment.position;
+  }
+  env.start();
+  h.set_watchdog(uint64_t(bench.line.frames().size() + 8) * 2 * kFrameBits / width);
+
+  const auto& frames = bench.line.frames();
+  uint64_t slips_before = 0;
+  std::vector<unsigned> offsets;
+  for (size_t k = 0; k < segments.size(); ++k) {
+    const Segment& segment = segments[k];
+    const std::string where = "segment " + std::to_string(k) + (segment.compat ? ", compatibility" : ", internal") +
+                              " mode, PSync at bit " + std::to_string(segment.position);
+    bench.run_to_word(bench.serdes.word_of(frames[segment.first_frame + 1].line_bit) + 300);
+    env.check_sync(where);
+    const uint64_t slips = env.slips() - slips_before;
+    const uint64_t wanted = segment.compat ? segment.position : 0;
+    if (slips != wanted) {
+      h.fail("onu_slip_mode_change: " + where + ": " + std::to_string(slips) + " slips, expected " +
+             std::to_string(wanted));
+    }
+    const OnuUsEnv::FrameArrival synced = env.arrivals().back();
+    const unsigned arrival_offset = synced.phase + synced.position;
+    if (synced.phase != segment.slips || (!segment.compat && synced.position != segment.position)) {
+      h.fail("onu_slip_mode_change: " + where + ": the sync frame is at bit " + std::to_string(synced.position) +
+             " of words slipped by " + std::to_string(synced.phase) + ", the line was laid out for bit " +
+             std::to_string(segment.compat ? 0 : segment.position) + " after " + std::to_string(segment.slips));
+    }
+    if (!segment.compat) offsets.push_back(arrival_offset);
+    std::printf("onu_slip_mode_change: %s, in sync at edge %llu with d = %u + %u\n", where.c_str(),
+                static_cast<unsigned long long>(synced.psync_edge), synced.phase, synced.position);
+    if (k + 1 == segments.size()) break;
+
+    // a loss in the quiet frame, and the next mode written while it lasts
+    bench.run_to_word(bench.serdes.word_of(frames[segment.first_frame + 3].line_bit) + 2000);
+    const uint64_t loss_edge = h.line_cycle();
+    env.signal_loss(400);
+    h.run_line_cycles(8);
+    env.set_sync(segments[k + 1].compat ? compat : internal);
+    if (h.line_cycle() + 16 > loss_edge + 400) {
+      h.fail("onu_slip_mode_change: SYNC_CTRL write ended at edge " + std::to_string(h.line_cycle()) +
+             ", too close to the end of the loss");
+    }
+    slips_before = env.slips();
+  }
+
+  env.run_out();
+  env.finish();
+  env.report("onu_slip_mode_change");
+
+  const OnuUsStats& stats = env.stats();
+  const uint64_t bursts = 4 * segments.size();
+  const double cpu = double(std::clock() - cpu_start) / CLOCKS_PER_SEC;
+  std::printf("onu_slip_mode_change: slips %u then %u, internal locks at d = %u and %u, %" PRIu64
+              " issued, %" PRIu64 " exact; %.1f CPU s\n",
+              first_slips, second_slips, offsets[0], offsets[1], stats.issued, stats.bursts_exact, cpu);
+  if (stats.descriptors != bursts || stats.issued != bursts || stats.sent != bursts || stats.bursts_exact != bursts) {
+    h.fail("onu_slip_mode_change: " + std::to_string(stats.descriptors) + " descriptors, " +
+           std::to_string(stats.issued) + " issued, " + std::to_string(stats.sent) + " sent, " +
+           std::to_string(stats.bursts_exact) + " exact, expected " + std::to_string(bursts) + " of each");
+  }
+  if (offsets.size() != 2 || (offsets[0] >= width) == (offsets[1] >= width)) {
+    h.fail("onu_slip_mode_change: stimulus: the internal locks do not give one arrival offset below W and one above");
   }
 }
