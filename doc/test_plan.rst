@@ -580,6 +580,18 @@ following:
        wait for their issue: FLUSHED verdicts with no SDU request, ABANDONED
        bursts whose packets are still built in full; ``_underrun`` adds
        UNDERRUN with ``ISSUE_LEAD`` at its floor and chains of up to 12
+   * - ``onu_slip_mode_change_*``
+     - a lock in compatibility mode with the PSync a quarter to three
+       quarters of a word into the deserializer's word, a loss of signal of
+       400 cycles 2,000 cycles after a later PSync with ``SYNC_CTRL`` written
+       to internal mode during it and no line reset, and the line going on
+       with its PSync at another bit of the slipped words, then the same
+       back to compatibility mode, with more slips, and to internal mode
+       again. One internal lock has s + o of W or more and the other less.
+       ``SYNC_STATUS.bit_offset`` is checked at every lock, ``rx_slip``
+       stays low in internal mode, and two frames of two bursts (random
+       start, length and profile) follow each lock, every burst exact to
+       the bit
    * - ``onu_gate_traffic_*``
      - four frames with a map of one to three bursts of two T-CONTs, with
        SDUs of up to 64 and 1,500 bytes, beside encrypted and clear XGEM
