@@ -465,9 +465,14 @@ The upstream tests (``dv/onu/onu_us_env.*``) put bandwidth maps into the
 frames and drive the SDU source ports from the model's SDU source, which
 answers each request after a random latency of 1 to 40 cycles unless a test
 fixes it. The Alloc-ID table, the PHY's profiles, ``FEC_CTRL`` and the
-upstream registers are written before the line starts. Every upstream test
-checks the following:
+upstream registers are written before the line starts. Each frame's arrival
+T = eW + s + o is taken from the word that the SerDes model delivers with
+the PSync's first bit, with the slips applied to that word, so it follows
+slips, losses of signal and mode changes. Every upstream test checks the
+following:
 
+* ``rx_slip`` pulses only while ``SYNC_CTRL.compat`` is 1, at least 32
+  cycles apart;
 * each grant descriptor on the link between the bandwidth map and the PHY
   equals the bench's framing sublayer model's, serial-number delay and
   drops included, in order, and the allocation lists that the packets are
@@ -575,6 +580,18 @@ checks the following:
        wait for their issue: FLUSHED verdicts with no SDU request, ABANDONED
        bursts whose packets are still built in full; ``_underrun`` adds
        UNDERRUN with ``ISSUE_LEAD`` at its floor and chains of up to 12
+   * - ``onu_slip_mode_change_*``
+     - a lock in compatibility mode with the PSync a quarter to three
+       quarters of a word into the deserializer's word, a loss of signal of
+       400 cycles 2,000 cycles after a later PSync with ``SYNC_CTRL`` written
+       to internal mode during it and no line reset, and the line going on
+       with its PSync at another bit of the slipped words, then the same
+       back to compatibility mode, with more slips, and to internal mode
+       again. One internal lock has s + o of W or more and the other less.
+       ``SYNC_STATUS.bit_offset`` is checked at every lock, ``rx_slip``
+       stays low in internal mode, and two frames of two bursts (random
+       start, length and profile) follow each lock, every burst exact to
+       the bit
    * - ``onu_gate_traffic_*``
      - four frames with a map of one to three bursts of two T-CONTs, with
        SDUs of up to 64 and 1,500 bytes, beside encrypted and clear XGEM
