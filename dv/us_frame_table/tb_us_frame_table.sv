@@ -1,8 +1,10 @@
-module tb_us_frame_table;
+module tb_us_frame_table #(
+    parameter int BUILD = 0
+);
 
   import hbl_pkg::*;
 
-  localparam hbl_cfg_t Cfg = HBL_CFG_XGPON_W32;
+  localparam hbl_cfg_t Cfg = build_cfg(BUILD);
   localparam int ENTRIES = Cfg.max_eqd_frames + 2;
   localparam int FRAMES = 3000;
   localparam int SETTLE = 6;
