@@ -33,7 +33,7 @@ module hbl_frame_sync #(
     output hbl_pkg::hbl_ds_side_t                                         out_side,
     output hbl_pkg::hbl_ds_loss_t                                         loss,
     output hbl_pkg::hbl_sync_status_t                                     status,
-    // slip count plus locked offset, valid at every sof
+    // slips modulo W plus the locked offset, valid at every sof
     output logic                      [ARRIVAL_BITS-1:0]                  arrival_offset,
     output hbl_pkg::hbl_sync_event_t                                      events
 );

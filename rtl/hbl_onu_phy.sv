@@ -487,9 +487,8 @@ module hbl_onu_phy #(
   ))
   else $error("PSync mark with an offset that is still changing");
 
-  // The arrival offset is summed from the lock offset one edge after the
-  // status offset is loaded, so it settles at the first mark of a sync.
-  // From there it must hold until sync is lost.
+  // the arrival offset settles at the first mark of a sync and holds until
+  // sync is lost
   logic mark_held_q;
 
   always_ff @(posedge clk_line or negedge line_rst_n) begin

@@ -340,11 +340,9 @@ package hbl_pkg;
     return (cfg.mode == HBL_XGPON) ? 64 : 16;
   endfunction
 
-  // A frame's PSync accepted in sync, PSYNC_MARK_LATENCY edges after the
-  // edge e that sampled the receive word holding its first bit. That bit is
-  // line bit eW + arrival_offset in the deserializer's numbering before any
-  // slip, so the offset is the slip count modulo W plus the bit offset in the
-  // slipped word, up to 2W - 2.
+  // a frame's PSync accepted in sync, psync_mark_latency() edges after the
+  // edge e that sampled the receive word holding its first bit, which is line
+  // bit eW + arrival_offset numbered as before any slip
 
   typedef struct packed {
     logic                           valid;
