@@ -227,7 +227,7 @@ Time-of-day cover points
      - Test
    * - timestamp target: the PSBd timestamp equal to the model to the bit,
        random bit offsets, internal and compatibility mode, rate and phase
-       steps between captures
+       steps between captures, arrival offsets from 0 to 2W - 2
      - ``tod_capture_*`` (four builds, both modes), ``tod_w32``, ``tod_w64``
    * - SFC wraparound and jumps around the programmed superframe, a
        discarded frame at it, loss of sync before it: missed status and
@@ -964,9 +964,11 @@ The grant scheduler's counters and frame-time table also have small benches
 of their own, ``us_counters`` and ``us_frame_table``. The first checks that
 every counter reads the value of the last snapshot through any later traffic,
 and that each rejection, underrun and length mismatch gives one event. The
-second checks the table's entries, newest first, against a reference, and
-that a frame whose PSync was marked before a clear of the table never enters
-it.
+second checks the table's entries, newest first, and each entry's upstream
+frame start against a reference, with arrival offsets from 0 to 2W - 2 and
+the line time wrapping, and that a frame whose PSync was marked before a
+clear of the table never enters it. It runs at XG-PON W = 32
+(``us_frame_table``) and XGS-PON W = 64 (``us_frame_table_xgspon_w64``).
 
 Coverage
 --------
