@@ -442,12 +442,15 @@ clock-crossing design of the register block and the top.
        WC) or inside their hold window (a removal miss at BC) still passed.
      - Only synthesis reads that exception. After placement the recovery and
        removal of every pin driven by the synchronized line and APB resets
-       are timed at both corners. The four stages that take the raw
-       ``rst_line_n`` and ``presetn`` stay untimed, because those resets are
-       asserted asynchronously and released through the stages themselves.
-     - ``make pnr`` (record lines ``reset_ps`` and ``reset_registers``,
-       reports ``pnr_resets_WC_max.txt`` to ``pnr_resets_BC_min.txt`` and
-       ``pnr_resets_untimed.txt``).
+       are timed at both corners. Only the stages of the reset synchronizers
+       stay untimed, because their resets are asserted asynchronously and
+       released through the stages themselves.
+     - ``make pnr`` (record lines ``reset_ps`` and ``reset_registers``, which
+       fail the build when a register outside the synchronizers lacks a
+       recovery or removal check at either corner, or when the stages found
+       are not those of every synchronizer; reports
+       ``pnr_resets_WC_max.txt`` to ``pnr_resets_BC_min.txt``,
+       ``pnr_resets_untimed.txt`` and ``pnr_resets_synchronizers.txt``).
    * - LR-2
      - medium
      - Declaring the two clocks asynchronous left the held request bus, the
