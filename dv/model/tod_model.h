@@ -43,7 +43,8 @@ uint64_t nominal_increment(int width);
 Time add_units(const Time& t, uint64_t units);
 // adds a signed step in ns, with the carry or borrow taken into the seconds
 Time add_ns(const Time& t, int64_t ns);
-// the time of a PSync's first bit at bit offset `offset` of the word of edge e
+// the time of a PSync's first bit at arrival offset d (0 to 2W - 2) from the
+// start of the word of edge e
 Time capture_time(const Time& at_edge, uint64_t incr, unsigned offset, int width);
 // (sfc - target) mod 2^51 lies in 1 to 2^50
 bool sfc_past(uint64_t sfc, uint64_t target);
@@ -75,7 +76,7 @@ struct PendingFrame {
   bool valid = false;
   uint64_t edge = 0;  // P, the edge that sampled its PSync's first bit
   uint64_t sfc = 0;
-  Time time;  // t(P) + floor(o x increment / W)
+  Time time;  // t(P) + floor(d x increment / W)
 };
 
 // One account of the unit that is consistent with every edge seen so far.
@@ -129,7 +130,8 @@ class TodModel {
   void line_release(uint64_t first_edge, uint64_t latency);
 
   // a frame received in sync with a valid SFC, its PSync's first bit sampled
-  // at `edge` with bit offset `offset`; given before that edge
+  // at `edge`, with the arrival offset d (the slips since the line reset
+  // modulo W plus the bit of the slipped word); given before that edge
   void frame(uint64_t edge, uint64_t sfc, unsigned offset);
   // loss of sync at `edge`
   void sync_lost(uint64_t edge);

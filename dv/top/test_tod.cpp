@@ -43,6 +43,7 @@ struct Arrival {
   uint64_t frame = 0;
   uint64_t cycle = 0;
   unsigned position = 0;  // bits of the word before the PSync's first bit
+  unsigned slips = 0;     // slips applied since the line reset, modulo W
 };
 
 // Frames of LineFrameSource behind a deserializer that obeys rx_slip and can
@@ -172,6 +173,7 @@ class TodLine {
     arrival.frame = frame;
     arrival.cycle = cycle;
     arrival.position = noise + unsigned(start - first);
+    arrival.slips = phase_;
     arrivals_.push_back(arrival);
     return true;
   }
@@ -318,12 +320,15 @@ class SyncTracker {
               std::to_string(expected) + (compat_ ? " (the slips did not bring it to 0)" : ""));
   }
 
+  // The arrival offset counts the slips made before a change to internal
+  // mode as well as the PSync's place in the slipped word.
   void compare(const Arrival& arrival, const FramePlan& plan) {
     if (plan.sfc_broken) return;
     compared_++;
-    model_.frame(arrival.cycle, plan.sfc, offset());
+    const unsigned arrival_offset = arrival.slips + arrival.position;
+    model_.frame(arrival.cycle, plan.sfc, arrival_offset);
     last_compared_ = "SFC " + std::to_string(plan.sfc) + " PSync at edge " + std::to_string(arrival.cycle) +
-                     " offset " + std::to_string(offset());
+                     " arrival offset " + std::to_string(arrival_offset);
   }
 
   Harness& h_;
@@ -523,8 +528,10 @@ class TodBench {
     };
     const __int128 seen = units(r.time.sec, r.time.ns, uint64_t(r.frac) << 12);
     const __int128 expected = units(a.capture.captured.sec, a.capture.captured.ns, a.capture.captured.frac);
-    char text[80];
-    std::snprintf(text, sizeof text, "seen minus model %.4f increments", double(seen - expected) / double(a.incr));
+    const double increments = double(seen - expected) / double(a.incr);
+    char text[96];
+    std::snprintf(text, sizeof text, "seen minus model %.4f increments, %.2f line bits", increments,
+                  increments * h.width());
     return text;
   }
 
