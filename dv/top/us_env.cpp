@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <cstdlib>
 
 #include "cover_points.h"
 
@@ -104,6 +105,14 @@ void UsEnv::start_model_line(unsigned bit_offset, bool compat, uint64_t first_sf
   model_serdes_ = std::make_unique<Serdes>(*model_stream_, h.width(), bit_offset, h.random());
   model_serdes_->start();
   begin_line(bit_offset, first_sfc);
+}
+
+void UsEnv::set_compat(bool compat) {
+  if (sync_state_ != SyncState::kHunt || !signal_lost_)
+    fail("stimulus: SYNC_CTRL.compat written outside a loss of signal in hunt");
+  write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u));
+  if (!signal_lost_) fail("stimulus: the loss of signal ended before the SYNC_CTRL write completed");
+  compat_ = compat;
 }
 
 void UsEnv::begin_line(unsigned bit_offset, uint64_t first_sfc) {
@@ -405,6 +414,8 @@ void UsEnv::reset_line(unsigned cycles) {
   issued_verdicts_seen_ = 0;
   last_window_last_ = INT64_MIN;
   last_u0_ = INT64_MIN;
+  last_en_bit_ = false;
+  en_rises_.clear();
   scheduler_.reset();
   flush_ = Flush();
   sync_state_ = SyncState::kHunt;
@@ -1055,6 +1066,22 @@ void UsEnv::finalize_window(Burst& burst) {
            std::to_string(burst.payload.first_zeroed) + ")");
     }
   }
+  if (burst.en_faults && !cut) {
+    const int64_t expected_rise = plan.window_first();
+    int64_t shift = INT64_MAX;
+    for (const int64_t rise : en_rises_) {
+      if (std::llabs(rise - expected_rise) < std::llabs(shift)) shift = rise - expected_rise;
+    }
+    if (std::llabs(shift) <= 1024) {
+      const int64_t nearest = expected_rise + shift;
+      ++rise_shifts_[shift];
+      if (++rise_reports_ <= 10) {
+        fail("tx_en of " + plan.grant.text() + " rose at upstream bit " + std::to_string(nearest) +
+             ", the model's u0 - lead is " + std::to_string(expected_rise) + " (" +
+             std::to_string(std::llabs(shift)) + " bits " + (shift < 0 ? "early" : "late") + ")");
+      }
+    }
+  }
   if (!burst.data_faults && !burst.en_faults && !cut) {
     ++stats_.bursts_exact;
     if (plan.grant.start_ref) {
@@ -1103,6 +1130,18 @@ void UsEnv::check_transmit(const LineOutputs& out) {
   const unsigned width = build_.width;
   const int64_t base = timing.tau(int64_t(out.cycle));
   const int64_t top = base + int64_t(width) - 1;
+
+  // rising edges of tx_en, for the report of a window out of place
+  const uint64_t en = width == 64 ? out.tx_en : out.tx_en & ((uint64_t(1) << width) - 1);
+  uint64_t rises = en & ~((en >> 1) | (last_en_bit_ ? uint64_t(1) << (width - 1) : 0));
+  for (unsigned i = 0; rises != 0 && i < width; ++i) {
+    const uint64_t mask = uint64_t(1) << (width - 1 - i);
+    if (rises & mask) en_rises_.push_back(base + int64_t(i));
+    rises &= ~mask;
+  }
+  while (en_rises_.size() > 64) en_rises_.pop_front();
+  last_en_bit_ = (en & 1) != 0;
+
   uint64_t en_expected = 0;
   uint64_t data_allowed = 0;
   unsigned bursts_shown = 0;
@@ -1240,6 +1279,13 @@ void UsEnv::report(const std::string& name) const {
       s.rejected[unsigned(UsStatus::kOverlap)], s.rejected[unsigned(UsStatus::kBadFrame)],
       s.rejected[unsigned(UsStatus::kBadProfile)], s.sent, s.underrun, s.mismatched, s.bursts_checked, s.bursts_exact,
       s.words_checked);
+  if (!rise_shifts_.empty()) {
+    std::string shifts;
+    for (const auto& entry : rise_shifts_)
+      shifts += " " + std::to_string(entry.first) + " (" + std::to_string(entry.second) + " bursts)";
+    std::printf("%s: tx_en rises off the model, seen minus model in upstream bits:%s\n", name.c_str(),
+                shifts.c_str());
+  }
   if (s.start_ref_accepted > 0) {
     std::printf("%s: %" PRIu64 " grants with start_ref, %" PRIu64 " issued, %" PRIu64 " bursts exact, %" PRIu64
                 " of them from before the upstream frame start\n",

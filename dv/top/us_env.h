@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -106,6 +107,10 @@ class UsEnv {
   // intact, as the sync states here follow the PSync alone.
   void start_model_line(unsigned bit_offset, bool compat, uint64_t first_sfc, unsigned strobe_phase,
                         FrameErrorMaker errors);
+  // SYNC_CTRL with the default counts and a new mode, written in a loss of
+  // signal, so the deserializer keeps its slips
+  void set_compat(bool compat);
+  bool compat() const { return compat_; }
   bool model_line() const { return bool(model_serdes_); }
   // frame `index` of the model line, generated now when not yet sent
   const TxFrame& model_frame(uint64_t index);
@@ -373,6 +378,11 @@ class UsEnv {
   uint64_t model_issued_ = 0;
   int64_t last_window_last_ = INT64_MIN;
   int64_t last_u0_ = INT64_MIN;
+  bool last_en_bit_ = false;
+  std::deque<int64_t> en_rises_;  // upstream bits at which tx_en rose, latest last
+  // bursts whose tx_en window was off, by the seen minus the model's rise
+  std::map<int64_t, uint64_t> rise_shifts_;
+  unsigned rise_reports_ = 0;
 
   FILE* dump_ = nullptr;
   UsStats stats_;
