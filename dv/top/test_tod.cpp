@@ -85,6 +85,7 @@ class TodLine {
 
   void slip_request(uint64_t cycle) { slips_.push_back(cycle + 1 + h_.random_below(16)); }
   uint64_t slips() const { return applied_slips_; }
+  unsigned phase() const { return phase_; }
 
   // At a line reset the word boundary returns to that of no slip, so the
   // bits skipped by the slips since the last multiple of W come again. Slips
@@ -252,6 +253,9 @@ class SyncTracker {
   }
   void line_release() { in_reset_ = false; }
   void slip() { slips_++; }
+  // a new SYNC_CTRL.compat taken in hunt
+  void set_compat(bool compat) { compat_ = compat; }
+  bool signal_lost() const { return los_; }
 
   State state() const { return state_; }
   uint64_t syncs() const { return syncs_; }
@@ -616,6 +620,17 @@ class TodBench {
         HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET) != sync.offset())
       fail_limited(where + ": SYNC_STATUS " + hex(status) + ", expected sync at offset " +
                    std::to_string(sync.offset()));
+  }
+
+  // SYNC_CTRL with the default counts, written in a loss of signal
+  void set_compat(bool compat, const std::string& where) {
+    if (sync.state() != SyncTracker::kHunt || !sync.signal_lost())
+      fail_limited(where + ": stimulus: SYNC_CTRL.compat written outside a loss of signal in hunt");
+    write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u), where);
+    if (!sync.signal_lost())
+      fail_limited(where + ": stimulus: the loss of signal ended before the SYNC_CTRL write completed");
+    compat_ = compat;
+    sync.set_compat(compat);
   }
 
   // Loss of signal in the middle of the next frame, with line bits removed
@@ -1352,6 +1367,100 @@ HBL_TEST(tod_slip_line_reset) {
     h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(1 + resets + resets / 2) +
            " captures checked");
   std::printf("tod_slip_line_reset: %llu captures, %llu syncs, %llu slips in all\n",
+              static_cast<unsigned long long>(bench.captures_checked),
+              static_cast<unsigned long long>(bench.sync.syncs()), static_cast<unsigned long long>(line.slips()));
+}
+
+// Timestamps of frames locked in internal mode after a change from
+// compatibility mode, in which the deserializer keeps its slips. The first
+// lock slips the PSync from well into the word to offset 0. Each loss of
+// signal writes the new mode and drops line bits, so that the PSync comes
+// back at a chosen offset of the slipped words. One internal-mode capture has
+// an arrival offset s + o of W or more and the other one below W, with a
+// compatibility-mode lock at another slip count between them. Each capture
+// is armed for the second frame after the sync.
+HBL_TEST(tod_mode_change) {
+  const unsigned width = unsigned(h.width());
+  const unsigned first_offset = width / 4 + unsigned(h.random_below(width - 1 - width / 4));
+  TodBench bench(h, true, first_offset, h.random() & kSfcMask);
+  TodLine& line = bench.line;
+
+  const auto capture = [&](const std::string& where) {
+    const uint64_t frame = line.frames_arrived() + 1;
+    bench.wait_quiet();
+    if (line.frames_arrived() >= frame)
+      h.fatal(where + ": stimulus: frame " + std::to_string(frame) + " passed before the arm");
+    bench.stage_capture(line.sfc_of(frame));
+    bench.command(kArm, where + " arm");
+    bench.expect_capture("armed", where + " before the frame");
+    bench.run_past(frame);
+    const uint64_t checked = bench.captures_checked;
+    bench.expect_capture("done", where);
+    return bench.captures_checked > checked;
+  };
+
+  // loss of signal 2,000 cycles into the next frame, 400 cycles long, with
+  // the mode written and `drop` line bits lost in it
+  const auto lose_and_switch = [&](bool compat, unsigned drop, const std::string& where) {
+    bench.run_past(line.frames_arrived(), 2000);
+    const uint64_t first = h.line_cycle() + 1;
+    line.signal_loss(first, 400);
+    h.run_line_cycles(20);
+    bench.set_compat(compat, where);
+    line.drop_bits(drop);
+    if (h.line_cycle() < first + 400) h.run_line_cycles(first + 400 - h.line_cycle());
+  };
+
+  stage_random_time(bench);
+  bench.command(kSet, "initial set");
+  bench.stage_incr(random_incr(h, nominal_increment(h.width())));
+  bench.command(kRate, "initial rate");
+  line.start();
+  bench.wait_sync("first lock");
+  if (line.slips() != first_offset)
+    h.fail(std::to_string(line.slips()) + " slips for a PSync at bit " + std::to_string(first_offset));
+  capture("compatibility mode");
+
+  const bool carry_first = h.random_below(2) != 0;
+  unsigned position = 0;
+  uint64_t expected_captures = 1;
+  for (unsigned round = 0; round < 2; ++round) {
+    const bool carry = (round == 0) == carry_first;
+    const unsigned slipped = line.phase();
+    const unsigned offset = carry ? width - slipped + unsigned(h.random_below(slipped))
+                                  : 1 + unsigned(h.random_below(width - 1 - slipped));
+    const std::string where = "internal mode " + std::to_string(round);
+    lose_and_switch(false, (position + width - offset) % width, where);
+    bench.wait_sync(where);
+    const Arrival& locked = line.arrival(line.frames_arrived() - 1);
+    position = locked.position;
+    if (position != offset || locked.slips != slipped)
+      h.fatal(where + ": stimulus: PSync at bit " + std::to_string(position) + " after " +
+              std::to_string(locked.slips) + " slips, meant bit " + std::to_string(offset) + " after " +
+              std::to_string(slipped));
+    std::printf("tod_mode_change: %s: s %u, o %u, d %u\n", where.c_str(), slipped, position, slipped + position);
+    if (capture(where + (carry ? ", d >= W" : ", d < W")))
+      cover::hit(carry ? "tod.mode_change_carry" : "tod.mode_change_no_carry");
+    expected_captures++;
+    if (round == 1) break;
+
+    // back to compatibility mode, slipping to a count that leaves room for
+    // the other case
+    unsigned target = 1 + unsigned(h.random_below(width - 2));
+    if (target == slipped) target = target % (width - 2) + 1;
+    const unsigned more = (target + width - slipped) % width;
+    lose_and_switch(true, (position + width - more) % width, "compatibility mode after " + where);
+    bench.wait_sync("compatibility mode after " + where);
+    position = 0;
+    if (line.phase() != target)
+      h.fail(std::to_string(line.slips()) + " slips, " + std::to_string(more) + " meant after " + where);
+    capture("compatibility mode after " + where);
+    expected_captures++;
+  }
+
+  if (bench.captures_checked != expected_captures)
+    h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(expected_captures) + " captures checked");
+  std::printf("tod_mode_change: %llu captures, %llu syncs, %llu slips in all\n",
               static_cast<unsigned long long>(bench.captures_checked),
               static_cast<unsigned long long>(bench.sync.syncs()), static_cast<unsigned long long>(line.slips()));
 }
