@@ -281,6 +281,12 @@ distance 4).
    * - burst timing and timestamps after more than 2W slips since the line
        reset, at both widths
      - ``slip_us_timing_*``, ``slip_tod_capture_*``
+   * - bursts and timestamps exact to the bit after changes from
+       compatibility to internal mode in hunt, which keep the slips, with
+       the arrival offset s + o at W or more in one internal-mode lock and
+       below W in the other, at the four builds
+     - ``slip_mode_change_*``, ``slip_tod_mode_change_*``,
+       ``onu_slip_tod_mode_change_*``
    * - timestamps to the bit after a line reset in mid-traffic that follows
        a bit-slip lock, relocked with slips from the word boundary of no slip,
        at both widths
@@ -299,6 +305,16 @@ contract of the specification, so the latency returns at every W-th slip
 and W - 1 bits are delivered again. ``ds_lock_offsets_*`` and the bit-slip
 probes cross that point many times. At a line reset the deserializers return
 to the word boundary of no slip.
+
+The mode-change runs first lock in compatibility mode with the PSync W/4 to
+W - 2 bits into the word. Each later mode is written during a loss of signal
+of 400 cycles that starts 2,000 cycles after a PSync, and the line drops bits
+during the loss to place the PSync at the chosen offset of the slipped words.
+Between the two internal-mode locks, a compatibility-mode lock slips the
+deserializer on to another count. Each burst run puts two or more grants on
+every frame with ``ISSUE_LEAD``, ``EQ_DELAY`` and ``RESPONSE_TIME`` at their
+reset values. Each timestamp run arms the capture for the second frame after
+every sync.
 
 Framing sublayer
 ----------------
@@ -1115,6 +1131,15 @@ named are those whose runs hit the harness bins, from the CI set for scope
      - ``tod_capture_xgspon_w64_compat``, ``tod_capture_xgpon_w32_int``
        and ``tod_sfc_edges`` (done), ``tod_sfc_edges`` (missed)
      - the time-of-day bench when the status matches the model
+   * - bursts and a timestamp exact after a change to internal mode that
+       keeps the slips, with the arrival offset at W or more (carry) and
+       below W
+     - ``us.mode_change_carry``, ``us.mode_change_no_carry``,
+       ``tod.mode_change_carry``, ``tod.mode_change_no_carry``, ``full``
+     - ``slip_mode_change_*`` (``us``), ``slip_tod_mode_change_*`` and
+       ``onu_slip_tod_mode_change_*`` (``tod``)
+     - ``slip_mode_change`` once every burst of the internal-mode lock was
+       exact, ``tod_mode_change`` once the capture equals the model
    * - each reset alone in mid-traffic
      - ``reset.line_mid_traffic``, ``reset.apb_mid_traffic``, ``ci``
      - ``reset_mid_traffic``
