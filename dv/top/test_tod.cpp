@@ -1377,32 +1377,36 @@ HBL_TEST(tod_slip_line_reset) {
 // signal writes the new mode and drops line bits, so that the PSync comes
 // back at a chosen offset of the slipped words. One internal-mode capture has
 // an arrival offset s + o of W or more and the other one below W, with a
-// compatibility-mode lock at another slip count between them. Each capture
-// is armed for the second frame after the sync.
+// compatibility-mode lock at another slip count between them. The captures
+// after an internal-mode sync are armed for the second frame after it, and
+// those after a compatibility-mode sync for the next frame.
 HBL_TEST(tod_mode_change) {
   const unsigned width = unsigned(h.width());
   const unsigned first_offset = width / 4 + unsigned(h.random_below(width - 1 - width / 4));
   TodBench bench(h, true, first_offset, h.random() & kSfcMask);
   TodLine& line = bench.line;
 
-  const auto capture = [&](const std::string& where) {
-    const uint64_t frame = line.frames_arrived() + 1;
+  const auto capture = [&](const std::string& where, uint64_t ahead) {
+    const uint64_t frame = line.frames_arrived() + ahead - 1;
     bench.wait_quiet();
-    if (line.frames_arrived() >= frame)
+    if (line.frames_arrived() > frame)
       h.fatal(where + ": stimulus: frame " + std::to_string(frame) + " passed before the arm");
     bench.stage_capture(line.sfc_of(frame));
     bench.command(kArm, where + " arm");
     bench.expect_capture("armed", where + " before the frame");
-    bench.run_past(frame);
+    bench.run_past(frame, kQuietAfter);
     const uint64_t checked = bench.captures_checked;
     bench.expect_capture("done", where);
     return bench.captures_checked > checked;
   };
 
-  // loss of signal 2,000 cycles into the next frame, 400 cycles long, with
-  // the mode written and `drop` line bits lost in it
+  // loss of signal 2,000 cycles into the frame of the last capture, or else
+  // into the next frame, 400 cycles long, with the mode written and `drop`
+  // line bits lost in it
   const auto lose_and_switch = [&](bool compat, unsigned drop, const std::string& where) {
-    bench.run_past(line.frames_arrived(), 2000);
+    const uint64_t last = line.arrival(line.frames_arrived() - 1).cycle;
+    if (h.line_cycle() + 100 < last + 2000) h.run_line_cycles(last + 2000 - h.line_cycle());
+    else bench.run_past(line.frames_arrived(), 2000);
     const uint64_t first = h.line_cycle() + 1;
     line.signal_loss(first, 400);
     h.run_line_cycles(20);
@@ -1419,7 +1423,7 @@ HBL_TEST(tod_mode_change) {
   bench.wait_sync("first lock");
   if (line.slips() != first_offset)
     h.fail(std::to_string(line.slips()) + " slips for a PSync at bit " + std::to_string(first_offset));
-  capture("compatibility mode");
+  capture("compatibility mode", 1);
 
   const bool carry_first = h.random_below(2) != 0;
   unsigned position = 0;
@@ -1439,7 +1443,7 @@ HBL_TEST(tod_mode_change) {
               std::to_string(locked.slips) + " slips, meant bit " + std::to_string(offset) + " after " +
               std::to_string(slipped));
     std::printf("tod_mode_change: %s: s %u, o %u, d %u\n", where.c_str(), slipped, position, slipped + position);
-    if (capture(where + (carry ? ", d >= W" : ", d < W")))
+    if (capture(where + (carry ? ", d >= W" : ", d < W"), 2))
       cover::hit(carry ? "tod.mode_change_carry" : "tod.mode_change_no_carry");
     expected_captures++;
     if (round == 1) break;
@@ -1454,7 +1458,7 @@ HBL_TEST(tod_mode_change) {
     position = 0;
     if (line.phase() != target)
       h.fail(std::to_string(line.slips()) + " slips, " + std::to_string(more) + " meant after " + where);
-    capture("compatibility mode after " + where);
+    capture("compatibility mode after " + where, 1);
     expected_captures++;
   }
 
