@@ -314,7 +314,8 @@ Between the two internal-mode locks, a compatibility-mode lock slips the
 deserializer on to another count. Each burst run puts two or more grants on
 every frame with ``ISSUE_LEAD``, ``EQ_DELAY`` and ``RESPONSE_TIME`` at their
 reset values. Each timestamp run arms the capture for the second frame after
-every sync.
+each internal-mode sync and for the next frame after each compatibility-mode
+sync.
 
 Framing sublayer
 ----------------
