@@ -43,6 +43,7 @@ struct Arrival {
   uint64_t frame = 0;
   uint64_t cycle = 0;
   unsigned position = 0;  // bits of the word before the PSync's first bit
+  unsigned slips = 0;     // slips applied since the line reset, modulo W
 };
 
 // Frames of LineFrameSource behind a deserializer that obeys rx_slip and can
@@ -84,6 +85,7 @@ class TodLine {
 
   void slip_request(uint64_t cycle) { slips_.push_back(cycle + 1 + h_.random_below(16)); }
   uint64_t slips() const { return applied_slips_; }
+  unsigned phase() const { return phase_; }
 
   // At a line reset the word boundary returns to that of no slip, so the
   // bits skipped by the slips since the last multiple of W come again. Slips
@@ -172,6 +174,7 @@ class TodLine {
     arrival.frame = frame;
     arrival.cycle = cycle;
     arrival.position = noise + unsigned(start - first);
+    arrival.slips = phase_;
     arrivals_.push_back(arrival);
     return true;
   }
@@ -250,6 +253,9 @@ class SyncTracker {
   }
   void line_release() { in_reset_ = false; }
   void slip() { slips_++; }
+  // a new SYNC_CTRL.compat taken in hunt
+  void set_compat(bool compat) { compat_ = compat; }
+  bool signal_lost() const { return los_; }
 
   State state() const { return state_; }
   uint64_t syncs() const { return syncs_; }
@@ -318,12 +324,15 @@ class SyncTracker {
               std::to_string(expected) + (compat_ ? " (the slips did not bring it to 0)" : ""));
   }
 
+  // The arrival offset counts the slips made before a change to internal
+  // mode as well as the PSync's place in the slipped word.
   void compare(const Arrival& arrival, const FramePlan& plan) {
     if (plan.sfc_broken) return;
     compared_++;
-    model_.frame(arrival.cycle, plan.sfc, offset());
+    const unsigned arrival_offset = arrival.slips + arrival.position;
+    model_.frame(arrival.cycle, plan.sfc, arrival_offset);
     last_compared_ = "SFC " + std::to_string(plan.sfc) + " PSync at edge " + std::to_string(arrival.cycle) +
-                     " offset " + std::to_string(offset());
+                     " arrival offset " + std::to_string(arrival_offset);
   }
 
   Harness& h_;
@@ -523,8 +532,10 @@ class TodBench {
     };
     const __int128 seen = units(r.time.sec, r.time.ns, uint64_t(r.frac) << 12);
     const __int128 expected = units(a.capture.captured.sec, a.capture.captured.ns, a.capture.captured.frac);
-    char text[80];
-    std::snprintf(text, sizeof text, "seen minus model %.4f increments", double(seen - expected) / double(a.incr));
+    const double increments = double(seen - expected) / double(a.incr);
+    char text[96];
+    std::snprintf(text, sizeof text, "seen minus model %.4f increments, %.2f line bits", increments,
+                  increments * h.width());
     return text;
   }
 
@@ -609,6 +620,17 @@ class TodBench {
         HBL_FIELD_GET(status, HBL_SYNC_STATUS_BIT_OFFSET) != sync.offset())
       fail_limited(where + ": SYNC_STATUS " + hex(status) + ", expected sync at offset " +
                    std::to_string(sync.offset()));
+  }
+
+  // SYNC_CTRL with the default counts, written in a loss of signal
+  void set_compat(bool compat, const std::string& where) {
+    if (sync.state() != SyncTracker::kHunt || !sync.signal_lost())
+      fail_limited(where + ": stimulus: SYNC_CTRL.compat written outside a loss of signal in hunt");
+    write(kRegSyncCtrl, kSyncCtrlReset | (compat ? HBL_SYNC_CTRL_COMPAT_MASK : 0u), where);
+    if (!sync.signal_lost())
+      fail_limited(where + ": stimulus: the loss of signal ended before the SYNC_CTRL write completed");
+    compat_ = compat;
+    sync.set_compat(compat);
   }
 
   // Loss of signal in the middle of the next frame, with line bits removed
@@ -1345,6 +1367,104 @@ HBL_TEST(tod_slip_line_reset) {
     h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(1 + resets + resets / 2) +
            " captures checked");
   std::printf("tod_slip_line_reset: %llu captures, %llu syncs, %llu slips in all\n",
+              static_cast<unsigned long long>(bench.captures_checked),
+              static_cast<unsigned long long>(bench.sync.syncs()), static_cast<unsigned long long>(line.slips()));
+}
+
+// Timestamps of frames locked in internal mode after a change from
+// compatibility mode, in which the deserializer keeps its slips. The first
+// lock slips the PSync from well into the word to offset 0. Each loss of
+// signal writes the new mode and drops line bits, so that the PSync comes
+// back at a chosen offset of the slipped words. One internal-mode capture has
+// an arrival offset s + o of W or more and the other one below W, with a
+// compatibility-mode lock at another slip count between them. The captures
+// after an internal-mode sync are armed for the second frame after it, and
+// those after a compatibility-mode sync for the next frame.
+HBL_TEST(tod_mode_change) {
+  const unsigned width = unsigned(h.width());
+  const unsigned first_offset = width / 4 + unsigned(h.random_below(width - 1 - width / 4));
+  TodBench bench(h, true, first_offset, h.random() & kSfcMask);
+  TodLine& line = bench.line;
+
+  const auto capture = [&](const std::string& where, uint64_t ahead) {
+    const uint64_t frame = line.frames_arrived() + ahead - 1;
+    bench.wait_quiet();
+    if (line.frames_arrived() > frame)
+      h.fatal(where + ": stimulus: frame " + std::to_string(frame) + " passed before the arm");
+    bench.stage_capture(line.sfc_of(frame));
+    bench.command(kArm, where + " arm");
+    bench.expect_capture("armed", where + " before the frame");
+    bench.run_past(frame, kQuietAfter);
+    const uint64_t checked = bench.captures_checked;
+    bench.expect_capture("done", where);
+    return bench.captures_checked > checked;
+  };
+
+  // loss of signal 2,000 cycles into the frame of the last capture, or else
+  // into the next frame, 400 cycles long, with the mode written and `drop`
+  // line bits lost in it
+  const auto lose_and_switch = [&](bool compat, unsigned drop, const std::string& where) {
+    const uint64_t last = line.arrival(line.frames_arrived() - 1).cycle;
+    if (h.line_cycle() + 100 < last + 2000) h.run_line_cycles(last + 2000 - h.line_cycle());
+    else bench.run_past(line.frames_arrived(), 2000);
+    const uint64_t first = h.line_cycle() + 1;
+    line.signal_loss(first, 400);
+    h.run_line_cycles(20);
+    bench.set_compat(compat, where);
+    line.drop_bits(drop);
+    if (h.line_cycle() < first + 400) h.run_line_cycles(first + 400 - h.line_cycle());
+  };
+
+  stage_random_time(bench);
+  bench.command(kSet, "initial set");
+  bench.stage_incr(random_incr(h, nominal_increment(h.width())));
+  bench.command(kRate, "initial rate");
+  line.start();
+  bench.wait_sync("first lock");
+  if (line.slips() != first_offset)
+    h.fail(std::to_string(line.slips()) + " slips for a PSync at bit " + std::to_string(first_offset));
+  capture("compatibility mode", 1);
+
+  const bool carry_first = h.random_below(2) != 0;
+  unsigned position = 0;
+  uint64_t expected_captures = 1;
+  for (unsigned round = 0; round < 2; ++round) {
+    const bool carry = (round == 0) == carry_first;
+    const unsigned slipped = line.phase();
+    const unsigned offset = carry ? width - slipped + unsigned(h.random_below(slipped))
+                                  : 1 + unsigned(h.random_below(width - 1 - slipped));
+    const std::string where = "internal mode " + std::to_string(round);
+    lose_and_switch(false, (position + width - offset) % width, where);
+    bench.wait_sync(where);
+    const Arrival& locked = line.arrival(line.frames_arrived() - 1);
+    position = locked.position;
+    if (position != offset || locked.slips != slipped)
+      h.fatal(where + ": stimulus: PSync at bit " + std::to_string(position) + " after " +
+              std::to_string(locked.slips) + " slips, meant bit " + std::to_string(offset) + " after " +
+              std::to_string(slipped));
+    std::printf("tod_mode_change: %s: s %u, o %u, d %u\n", where.c_str(), slipped, position, slipped + position);
+    if (capture(where + (carry ? ", d >= W" : ", d < W"), 2))
+      cover::hit(carry ? "tod.mode_change_carry" : "tod.mode_change_no_carry");
+    expected_captures++;
+    if (round == 1) break;
+
+    // back to compatibility mode, slipping to a count that leaves room for
+    // the other case
+    unsigned target = 1 + unsigned(h.random_below(width - 2));
+    if (target == slipped) target = target % (width - 2) + 1;
+    const unsigned more = (target + width - slipped) % width;
+    lose_and_switch(true, (position + width - more) % width, "compatibility mode after " + where);
+    bench.wait_sync("compatibility mode after " + where);
+    position = 0;
+    if (line.phase() != target)
+      h.fail(std::to_string(line.slips()) + " slips, " + std::to_string(more) + " meant after " + where);
+    capture("compatibility mode after " + where, 1);
+    expected_captures++;
+  }
+
+  if (bench.captures_checked != expected_captures)
+    h.fail(std::to_string(bench.captures_checked) + " of " + std::to_string(expected_captures) + " captures checked");
+  std::printf("tod_mode_change: %llu captures, %llu syncs, %llu slips in all\n",
               static_cast<unsigned long long>(bench.captures_checked),
               static_cast<unsigned long long>(bench.sync.syncs()), static_cast<unsigned long long>(line.slips()));
 }
