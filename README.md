@@ -22,13 +22,17 @@ into the PHY's grants and builds the XGTC content of every issued burst
 from the SDU source. Each block has its own APB4 register file.
 
 The `ID` registers read the block identifiers 0x4842 (`hbl_onu_phy`) and
-0x4858 (`hbl_xgtc`) with the release number 1.2.0, and `BUILD` reads the
-configuration the PHY was built with. Release 1.2 adds AES-128 decryption
-of XGEM payloads to `hbl_onu` and leaves the PHY as in release 1.1 but for
-its release number. Release 1.1 added the framing sublayer and `hbl_onu`,
-and the start reference of the PHY's grant descriptor, which leaves the PHY
-as in release 1.0.1 while it is 0. Its RTL is that of commit f166545, on
-which its closure runs below were made.
+0x4858 (`hbl_xgtc`) with the release number 1.2.1, and `BUILD` reads the
+configuration the PHY was built with. Release 1.2.1 mends the frame arrival
+after a change from compatibility to internal mode with no line reset,
+which left the slips made before the change out of every burst's timing and
+the captured time of day, and times `rx_sd` as the line input it is
+specified as. Release 1.2 added AES-128 decryption of XGEM payloads to
+`hbl_onu` and left the PHY as in release 1.1 but for its release number.
+Release 1.1 added the framing sublayer and `hbl_onu`, and the start
+reference of the PHY's grant descriptor, which leaves the PHY as in release
+1.0.1 while it is 0. Its RTL is that of commit f166545, on which its
+closure runs below were made.
 
 The PHY:
 
@@ -278,6 +282,7 @@ targets named.
 | 10,000 random grants per build, first preamble bit and both `tx_en` edges on the bit the model predicts | exact for every burst: XG-PON 8,333 of 8,333, XGS-PON 8,819 of 8,819 | exact for every burst: XG-PON 8,396 of 8,396, XGS-PON 8,818 of 8,818 | `make test ONLY='us_random_%'` |
 | PSBd timestamp equal to the model to the bit, internal and bit-slip mode | passed, both builds, six captures a run | passed, both builds, six captures a run | `make test ONLY='tod_capture_%'` |
 | burst timing and timestamp after more than 2W slips since the line reset | 96 of 96 bursts exact after 115 slips (XG-PON), 6 of 6 captures after up to 105 slips (XGS-PON) | 96 of 96 bursts exact after 232 slips (XGS-PON), 6 of 6 captures after up to 216 slips (XG-PON) | `make test ONLY='slip_%'` |
+| burst timing and timestamp after a change from compatibility to internal mode in hunt, with the slips kept and no line reset, one internal-mode sync with the arrival offset d at W or more and one below W | 60 of 60 bursts exact (36 after the internal-mode syncs) and 4 of 4 captures, both builds; through `hbl_onu` 16 of 16 bursts exact (d = 17 and 44) and 4 of 4 captures | 60 of 60 bursts exact (36 after the internal-mode syncs) and 4 of 4 captures, both builds; through `hbl_onu` 16 of 16 bursts exact (d = 53 and 78) and 4 of 4 captures | `make test ONLY='slip_mode_change_% slip_tod_mode_change_% onu_slip_tod_mode_change_% onu_slip_mode_change_%'` |
 | bit errors at 1e-6 to 3e-4, bursts of random bits and losses of signal at random words, every beat, counter and flag equal to the model | passed, both builds | passed, both builds | `make test ONLY='ds_line_errors_%'` |
 | bit-slip lock, line reset in mid-traffic and a second bit-slip lock: sync at the second PSync, frames delivered, timestamps to the bit | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_lock_line_reset_% tod_slip_line_reset_%'` |
 | APB resets alone under downstream traffic, every beat equal to the model | passed (XG-PON) | passed (XGS-PON) | `make test ONLY='ds_apb_reset%'` |
@@ -300,8 +305,8 @@ targets named.
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
 | RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,197 of 1,204), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
-| the same over every Verilator run of `dv/tests.list` (485 runs, all passed), with every cover-point bin of scope `full` or `ci` | 99.8 % of line points (1,204 of 1,207), 99.7 % of branch points (1,394 of 1,398); framing sublayer and `hbl_onu` 99.2 % (361 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 486 of 486 bins | | `make coverage JOBS=2` at fa0d82d (record `build/coverage/coverage.result`) |
-| every test of `dv/tests.list` in Verilator and the simulator (974 records) | 974 passed, 0 failed. In a first run with twelve jobs on the eight cores, the simulator's runs of `onu_us_timing_xgpon_w32` and `onu_us_timing_xgspon_w32` reached their 1,200 s limit; with eight jobs they passed in 973 s and 1,012 s | | `make test-all` at fa0d82d, with the records that the first run had not reached and those of `onu_ds_random`, whose stimulus changed after it, run at 9e1c07e |
+| the same over every Verilator run of `dv/tests.list` (485 runs, all passed), with every cover-point bin of scope `full` or `ci` | 99.8 % of line points (1,204 of 1,207), 99.7 % of branch points (1,394 of 1,398); framing sublayer and `hbl_onu` 99.2 % (361 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 486 of 486 bins | | `make coverage JOBS=2` at fa0d82d, release 1.2's RTL (record `build/coverage/coverage.result`) |
+| every test of `dv/tests.list` in Verilator and the simulator (974 records) | 974 passed, 0 failed. In a first run with twelve jobs on the eight cores, the simulator's runs of `onu_us_timing_xgpon_w32` and `onu_us_timing_xgspon_w32` reached their 1,200 s limit; with eight jobs they passed in 973 s and 1,012 s | | `make test-all` at fa0d82d, release 1.2's RTL, with the records that the first run had not reached and those of `onu_ds_random`, whose stimulus changed after it, run at 9e1c07e |
 
 ### Release 1.1
 
@@ -323,46 +328,46 @@ at W = 32, 2 at W = 64) and the grant queue (4).
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 86,020 | 17,178 | 15,071 | 6 | +24 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 114,432 | 19,000 | 19,076 | 7 | +1,296 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 83,220 | 17,059 | 14,770 | 6 | +76 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 111,220 | 18,875 | 18,678 | 7 | +1,110 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 86,208 | 17,186 | 15,072 | 6 | +30 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 114,134 | 19,009 | 19,062 | 7 | +1,243 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 83,202 | 17,067 | 14,776 | 6 | +74 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 111,218 | 18,884 | 18,688 | 7 | +1,312 ps | `make synth` |
 
 The worst path of each unit, as the slack at its endpoints with an ideal
 clock (`make synth`, file `build/synth/<build>/units.txt`), in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| aligner | 1,637 | 3,573 | 1,740 | 3,539 |
-| frame synchronizer | 236 | 3,491 | 528 | 3,505 |
-| PSBd decoder | 639 | 4,066 | 844 | 4,055 |
-| descrambler | 2,029 | 5,233 | 2,042 | 5,321 |
-| RS decoder control | 1,701 | 5,059 | 1,785 | 4,787 |
-| RS syndromes | 1,865 | 5,024 | 1,979 | 4,870 |
-| RS key equation | 953 | 2,613 | 1,082 | 2,793 |
-| RS correction | 1,761 | 5,148 | 2,111 | 5,106 |
-| delivery | 1,943 | 4,795 | 1,948 | 4,756 |
-| statistics | 1,186 | 4,351 | 1,140 | 4,354 |
-| grant scheduler | 761 | 3,593 | 699 | 4,057 |
-| grant checks | 501 | 2,084 | 476 | 2,132 |
-| frame-time table | 1,102 | 4,348 | 1,287 | 4,487 |
-| grant responses | 1,567 | 4,762 | 1,582 | 4,819 |
-| burst builder | 1,292 | 4,098 | 1,352 | 4,543 |
-| payload buffer | 736 | 3,336 | 636 | 3,335 |
-| burst generator | 1,167 | 4,169 | 1,156 | 3,808 |
-| transmit output | 772 | 3,712 | 907 | 4,346 |
-| RS(248,232) encoder | 1,230 | 4,488 | 1,271 | 4,328 |
-| time of day | 700 | 3,854 | 710 | 3,870 |
-| profile registers | 2,146 | 5,137 | 2,123 | 5,130 |
-| registers, line side | 1,898 | 5,139 | 2,128 | 5,262 |
-| register port, line side | 1,920 | 5,129 | 1,660 | 5,203 |
-| interrupt status | 2,188 | 5,591 | 2,268 | 5,551 |
-| registers, APB side | 3,047 | 6,136 | 3,047 | 6,098 |
+| aligner | 1,574 | 3,439 | 1,763 | 3,454 |
+| frame synchronizer | 263 | 3,374 | 593 | 3,592 |
+| PSBd decoder | 815 | 4,063 | 818 | 4,113 |
+| descrambler | 2,020 | 5,299 | 2,011 | 5,363 |
+| RS decoder control | 1,815 | 5,032 | 1,787 | 5,020 |
+| RS syndromes | 1,795 | 5,121 | 1,997 | 4,930 |
+| RS key equation | 747 | 2,982 | 715 | 2,359 |
+| RS correction | 2,094 | 5,190 | 2,041 | 5,087 |
+| delivery | 1,936 | 4,857 | 1,612 | 4,802 |
+| statistics | 1,146 | 4,353 | 1,170 | 4,352 |
+| grant scheduler | 827 | 4,047 | 705 | 4,062 |
+| grant checks | 470 | 1,997 | 398 | 2,225 |
+| frame-time table | 943 | 4,324 | 1,304 | 4,480 |
+| grant responses | 1,553 | 4,767 | 1,606 | 4,801 |
+| burst builder | 1,304 | 4,062 | 1,340 | 4,538 |
+| payload buffer | 750 | 3,379 | 698 | 3,317 |
+| burst generator | 1,226 | 3,653 | 1,258 | 3,934 |
+| transmit output | 967 | 3,834 | 1,041 | 4,276 |
+| RS(248,232) encoder | 1,364 | 4,520 | 1,318 | 4,371 |
+| time of day | 701 | 3,828 | 701 | 3,763 |
+| profile registers | 2,090 | 5,350 | 2,219 | 5,234 |
+| registers, line side | 2,194 | 5,388 | 2,151 | 5,278 |
+| register port, line side | 2,049 | 5,305 | 2,021 | 5,244 |
+| interrupt status | 2,425 | 5,696 | 2,395 | 5,632 |
+| registers, APB side | 3,047 | 6,174 | 3,047 | 6,234 |
 
 At W = 32 the least slack with an ideal clock is in the frame synchronizer
-(its candidates into the state register, 236 ps in XG-PON) and the grant
-checks (476 ps in XGS-PON). The estimate is smallest at XG-PON W = 32,
-24 ps, on the grant scheduler's flush into the check unit's burst register.
+(its candidates into the state register, 263 ps in XG-PON) and the grant
+checks (398 ps in XGS-PON). The estimate is smallest at XG-PON W = 32,
+30 ps, on the grant scheduler's flush into the check unit's burst register.
 The synthesis log reports that the same netlists built for speed rather
 than area would have about 1,450 ps more at W = 32, and the layouts meet
 the clock with about 800 ps at the slow corner.
@@ -372,20 +377,21 @@ in the same way (`make synth`, records `build/synth/onu_<build>.result`).
 It holds the PHY's macros and six more: three for the bandwidth map's
 allocation queue and three for the framer's FIFO of the byte totals that
 wait for their burst's outcome. Every build meets the clock by the
-estimate, XG-PON at W = 32 by 80 ps (the grant scheduler's flush into the
-check unit's burst register) and XGS-PON at W = 32 by 67 ps. Synthesis
-for speed would have about 1,800 ps more at W = 32.
+estimate, XG-PON at W = 32 by 59 ps (the grant scheduler's flush into the
+check unit's burst register) and XGS-PON at W = 32 by 16 ps (the same
+flush into the check unit's late flag). Synthesis for speed would have
+about 1,800 to 1,900 ps more at W = 32.
 
 | Build | Line clock | Cells | Registers | Area (µm²) | Macros | Worst setup slack | Measured by |
 |---|---|---|---|---|---|---|---|
-| XG-PON, W = 32 | 311.04 MHz | 212,690 | 45,281 | 36,245 | 12 | +80 ps | `make synth` |
-| XG-PON, W = 64 | 155.52 MHz | 246,766 | 48,726 | 41,137 | 13 | +1,321 ps | `make synth` |
-| XGS-PON, W = 32 | 311.04 MHz | 209,785 | 45,237 | 35,992 | 12 | +67 ps | `make synth` |
-| XGS-PON, W = 64 | 155.52 MHz | 243,932 | 48,692 | 40,841 | 13 | +1,250 ps | `make synth` |
+| XG-PON, W = 32 | 311.04 MHz | 212,651 | 45,289 | 36,248 | 12 | +59 ps | `make synth` |
+| XG-PON, W = 64 | 155.52 MHz | 246,713 | 48,735 | 41,129 | 13 | +856 ps | `make synth` |
+| XGS-PON, W = 32 | 311.04 MHz | 209,899 | 45,245 | 36,010 | 12 | +16 ps | `make synth` |
+| XGS-PON, W = 64 | 155.52 MHz | 243,693 | 48,701 | 40,839 | 13 | +1,329 ps | `make synth` |
 
 Against release 1.1 (164,334, 197,000, 162,638 and 195,900 cells; 29,291,
-34,001, 29,038 and 33,827 µm²), `hbl_onu` has 47,100 to 49,800 more cells
-and 6,950 to 7,140 µm² more area in the four builds, 24 % more at
+34,001, 29,038 and 33,827 µm²), `hbl_onu` has 47,300 to 49,700 more cells
+and 6,960 to 7,130 µm² more area in the four builds, 24 % more at
 W = 32 and 21 % more at W = 64 (`make synth`). All of it but the 128 more pair
 bits of the bandwidth map's FIFO belongs to XGEM decryption: the AES-128
 pipeline, the stage's 12-cycle delay line and the four key slots.
@@ -395,25 +401,25 @@ at its endpoints with an ideal clock, in ps:
 
 | Unit | XG-PON W = 32 | XG-PON W = 64 | XGS-PON W = 32 | XGS-PON W = 64 |
 |---|---|---|---|---|
-| frame parser | 2,069 | 4,854 | 1,618 | 4,850 |
-| PLOAM receive FIFO | 1,978 | 5,013 | 1,906 | 4,923 |
-| XGEM delineation | 585 | 3,998 | 885 | 4,098 |
-| XGEM receive | 923 | 4,057 | 1,307 | 3,774 |
-| XGEM decryption | 1,693 | 5,049 | 1,752 | 5,026 |
-| AES-128 core | 591 | 3,815 | 602 | 3,925 |
-| key slots | 1,470 | 4,858 | 1,849 | 4,862 |
-| bandwidth map | 549 | 3,695 | 511 | 3,403 |
-| grant descriptor and delay | 1,825 | 4,901 | 1,839 | 4,772 |
-| allocation queue | 418 | 3,821 | 369 | 3,847 |
-| upstream framer | 687 | 3,853 | 726 | 3,798 |
-| XGEM transmit | 936 | 4,099 | 854 | 3,496 |
-| PLOAM transmit FIFO and pairs | 875 | 4,137 | 740 | 4,237 |
-| framing tables | 1,965 | 5,135 | 2,050 | 5,160 |
-| framing counters | 1,615 | 4,840 | 1,661 | 4,866 |
-| framing registers, line side | 484 | 3,502 | 492 | 3,634 |
-| framing register port, line side | 2,625 | 5,795 | 2,558 | 5,796 |
-| framing interrupt status | 2,229 | 5,241 | 2,403 | 5,585 |
-| framing registers, APB side | 3,055 | 6,104 | 3,055 | 6,097 |
+| frame parser | 1,791 | 4,811 | 1,817 | 5,026 |
+| PLOAM receive FIFO | 1,986 | 5,095 | 1,685 | 4,957 |
+| XGEM delineation | 934 | 4,027 | 824 | 4,000 |
+| XGEM receive | 1,398 | 3,550 | 1,271 | 3,423 |
+| XGEM decryption | 1,599 | 5,050 | 1,823 | 5,018 |
+| AES-128 core | 659 | 3,790 | 574 | 3,811 |
+| key slots | 1,727 | 4,856 | 1,666 | 4,775 |
+| bandwidth map | 557 | 3,608 | 418 | 3,699 |
+| grant descriptor and delay | 1,806 | 4,813 | 1,853 | 5,120 |
+| allocation queue | 515 | 3,844 | 369 | 3,905 |
+| upstream framer | 842 | 3,843 | 634 | 3,768 |
+| XGEM transmit | 1,089 | 4,107 | 935 | 3,817 |
+| PLOAM transmit FIFO and pairs | 960 | 4,162 | 797 | 4,295 |
+| framing tables | 1,973 | 5,192 | 1,986 | 5,080 |
+| framing counters | 1,600 | 4,883 | 1,653 | 4,917 |
+| framing registers, line side | 515 | 3,563 | 617 | 3,637 |
+| framing register port, line side | 2,583 | 5,790 | 2,464 | 5,796 |
+| framing interrupt status | 2,386 | 5,605 | 2,316 | 5,328 |
+| framing registers, APB side | 3,055 | 6,116 | 3,055 | 6,131 |
 
 Each top is laid out whole in each build from one flow configuration
 (`syn/pnr/config.mk`, which takes the build) and the top's constraints
@@ -427,62 +433,68 @@ so that its 12 or 13 macros fit in that column. Slack and total negative
 slack are in ps, after extraction of the routed parasitics, and
 `syn/pnr/table.py` prints the tables from the records of `make pnr`.
 
-`hbl_onu`, the RTL of this release:
+Both tops were laid out on the RTL of commit c706f4f, which is this
+release's RTL.
 
-| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| XG-PON W = 32 | PASS | 270,955 | 45,281 | 12 | 201,570 | 20.4 % | 851.8 / 0.0 | 81.1 / 0.0 | 1,849.7 / 0.0 | 24.5 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w32` |
-| XGS-PON W = 32 | PASS | 271,544 | 45,237 | 12 | 200,196 | 20.5 % | 897.5 / 0.0 | 83.1 / 0.0 | 1,945.0 / 0.0 | 9.2 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w32` |
-| XG-PON W = 64 | PASS | 314,885 | 48,726 | 13 | 228,847 | 20.4 % | 3,077.9 / 0.0 | 69.7 / 0.0 | 3,642.6 / 0.0 | 25.1 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
-| XGS-PON W = 64 | PASS | 311,552 | 48,692 | 13 | 227,082 | 20.4 % | 3,240.3 / 0.0 | 63.7 / 0.0 | 3,611.0 / 0.0 | 17.7 / 0.0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
+`hbl_onu`:
 
-`hbl_onu_phy`, the RTL of commit d488ee0 (release 1.1), which differs from
-this release's PHY in the release number of its `ID` register only. Its
-layouts were not made again.
+| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Untimed resets | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| XG-PON W = 32 | PASS | 272,904 | 45,289 | 12 | 201,601 | 20.4 % | 880.7 / 0.0 | 81.6 / 0.0 | 1,962.5 / 0.0 | 20.6 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w32` |
+| XGS-PON W = 32 | PASS | 272,471 | 45,245 | 12 | 200,258 | 20.5 % | 929.1 / 0.0 | 73.5 / 0.0 | 1,873.2 / 0.0 | 20.0 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w32` |
+| XG-PON W = 64 | PASS | 313,715 | 48,735 | 13 | 228,712 | 20.4 % | 3,080.9 / 0.0 | 55.8 / 0.0 | 3,642.1 / 0.0 | 23.3 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=onu_xgpon_w64` |
+| XGS-PON W = 64 | PASS | 311,433 | 48,701 | 13 | 227,082 | 20.4 % | 3,147.5 / 0.0 | 82.0 / 0.0 | 3,616.6 / 0.0 | 21.6 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=onu_xgspon_w64` |
 
-| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Router violations | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| XG-PON W = 32 | PASS | 96,883 | 17,178 | 6 | 55,878 | 28.6 % | 897.7 / 0.0 | 52.0 / 0.0 | 1,628.3 / 0.0 | 16.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
-| XGS-PON W = 32 | PASS | 95,888 | 17,059 | 6 | 54,836 | 28.9 % | 803.5 / 0.0 | 47.8 / 0.0 | 1,578.4 / 0.0 | 15.2 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
-| XG-PON W = 64 | PASS | 127,885 | 19,000 | 7 | 76,337 | 26.4 % | 2,986.1 / 0.0 | 46.5 / 0.0 | 3,643.8 / 0.0 | 15.4 / 0.0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
-| XGS-PON W = 64 | PASS | 125,526 | 18,875 | 7 | 74,867 | 26.5 % | 3,219.8 / 0.0 | 56.1 / 0.0 | 3,624.7 / 0.0 | 15.7 / 0.0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
+`hbl_onu_phy`:
+
+| Build | Verdict | Cells | Registers | Macros | Core (µm²) | Utilization | WC setup / TNS | WC hold / TNS | BC setup / TNS | BC hold / TNS | Untimed resets | Router violations | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| XG-PON W = 32 | PASS | 97,027 | 17,186 | 6 | 55,865 | 28.6 % | 833.7 / 0.0 | 57.2 / 0.0 | 1,604.7 / 0.0 | 17.1 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=xgpon_w32` |
+| XGS-PON W = 32 | PASS | 95,321 | 17,067 | 6 | 54,748 | 28.9 % | 801.7 / 0.0 | 46.9 / 0.0 | 1,572.0 / 0.0 | 15.8 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=xgspon_w32` |
+| XG-PON W = 64 | PASS | 127,697 | 19,009 | 7 | 76,322 | 26.4 % | 3,054.3 / 0.0 | 52.2 / 0.0 | 3,685.4 / 0.0 | 15.4 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=xgpon_w64` |
+| XGS-PON W = 64 | PASS | 126,484 | 18,884 | 7 | 74,837 | 26.6 % | 3,227.0 / 0.0 | 40.1 / 0.0 | 3,642.1 / 0.0 | 14.4 / 0.0 | 0 | 0 | `make pnr PNR_BUILDS=xgspon_w64` |
 
 Every layout of both tops routes every net with no router violation and
 meets setup and hold at both corners, and each routed netlist is proved
-equal to its RTL: the `hbl_onu` netlists of this release in 152 s to 199 s
-of the check's 1,800 s, and those of `hbl_onu_phy` in release 1.1. In
-release 1.1 the check of the routed `hbl_onu` netlists gave no answer,
-with the read register of the bandwidth map's 384-entry FIFO of pair bits
-left open; the FIFO now has 512 entries, so that no read passes the end of
-its array, and the check proves every build. `make pnr-gate` starts each
-routed netlist from unknown state, checks that every control output is
-known after reset, and runs one harness test through it: `irq` for the
-PHY (8 of 8 records PASS in release 1.1) and `onu_gate_traffic` for
-`hbl_onu`, which delivers XGEM frames of enabled ports downstream, in clear
-and encrypted with each of the four key slots, and sends SDUs upstream,
-checked against the model. Every routed `hbl_onu` netlist of this release
-passed both records (8 of 8). In the gate-level run of `hbl_onu` the
-netlist drives every port, and the link monitor taps that the upstream
-checks read inside the block come from an RTL copy of `hbl_onu` on the
-same inputs, as the flat netlist keeps no hierarchy. The flow pads hold to
-a margin of 20 ps (40 ps in `hbl_onu`) on the global route, which leaves
-at least 9 ps of hold slack at the fast corner after extraction, on top of
-the constraints' 20 ps hold uncertainty. Recovery and removal of every
-register on the synchronized line and APB resets are timed at both corners
-after placement (worst removal slack 39.9 ps at BC in `hbl_onu`). The two
-stages of each reset synchronizer, which take the raw `rst_line_n` and
-`presetn`, stay untimed, because those resets are asserted asynchronously
-and released through the stages themselves. Each clock crossing (the held
-request bus of each register handshake and every synchronizer input) is
-bounded by a data-path-only maximum delay of one line period, the held
-response bus into `prdata` by one APB period, and the clock-stop force into
-`tx_en` is a false path, each with its reason in the constraints. The
-flow's KLayout step merges the GDS, in which each register-file macro,
-which has LEF and Liberty views only, is an empty cell. No sign-off DRC
-beyond the router's checks and no LVS are run, as the flow has none for
-this PDK.
+equal to its RTL, those of `hbl_onu` in 233 s to 281 s and those of
+`hbl_onu_phy` in 124 s to 190 s of the check's 1,800 s. `make pnr-gate`
+starts each routed netlist from unknown state, checks that every control
+output is known after reset, and runs one harness test through it: `irq`
+for the PHY and `onu_gate_traffic` for `hbl_onu`, which delivers XGEM
+frames of enabled ports downstream, in clear and encrypted with each of
+the four key slots, and sends SDUs upstream, checked against the model.
+Every routed netlist of both tops passed both records (8 of 8 for each
+top). In the gate-level run of `hbl_onu` the netlist drives every port,
+and the link monitor taps that the upstream checks read inside the block
+come from an RTL copy of `hbl_onu` on the same inputs, as the flat netlist
+keeps no hierarchy. The flow pads hold to a margin of 20 ps (40 ps in
+`hbl_onu`) on the global route, which leaves at least 14 ps of hold slack
+at the fast corner after extraction, on top of the constraints' 20 ps hold
+uncertainty.
+
+Recovery and removal are timed at both corners after placement for every
+register with an asynchronous set or clear pin (worst removal slack 19.6 ps
+at BC in `hbl_onu_phy` and 39.4 ps in `hbl_onu`). The record fails if any
+register outside the reset synchronizers lacks one of the four checks, and
+the column of untimed resets above counts those registers. The stages of
+the synchronizers (10 in `hbl_onu_phy`, 18 in `hbl_onu`) are listed apart,
+and their number is checked. The stages that take the raw `rst_line_n` and
+`presetn` have neither check, because those resets are asserted
+asynchronously and released through the stages themselves. The stages that
+take a reset or the clock-stop force from the other clock have the recovery
+bound of the clock crossings and no removal check, as removal is not
+checked across the clocks. `rx_sd` is timed with the line inputs' budgets
+into the first stage of its synchronizer, which samples it on the same edge
+as `rx_data`, and meets setup and hold at both corners in every build (at
+least 2,110 ps of setup at WC and 96.9 ps of hold at BC). Each clock
+crossing (the held request bus of each register handshake and every
+synchronizer input) is bounded by a data-path-only maximum delay of one
+line period, the held response bus into `prdata` by one APB period, and the
+clock-stop force into `tx_en` is a false path, each with its reason in the
+constraints. The flow's KLayout step merges the GDS, in which each
+register-file macro, which has LEF and Liberty views only, is an empty
+cell. No sign-off DRC beyond the router's checks and no LVS are run, as the
+flow has none for this PDK.
 
 ### XGEM decryption
 
@@ -587,6 +599,23 @@ Link-time optimization of the generated model and compiling it at -O1 or
   parameter-range harness builds could reuse the compiled sources of the
   shipped build of their width if the harness took the configuration at
   run time (about 40 CPU-seconds).
+- `make test-all` and `make coverage` over the whole list were not run on
+  this release's RTL. Their rows under measured results are of release
+  1.2's RTL (commit fa0d82d), before the mode-change tests, the second run
+  of the frame-time table testbench and the four cover points
+  `us.mode_change_*` and `tod.mode_change_*` of scope `full`, which were
+  hit in the mode-change runs but have not been through a whole-list
+  coverage record.
+- Removal of the reset synchronizer stages that take a reset or the
+  clock-stop force from the other clock is not checked, as no removal check
+  is made across the clocks. These are the stages of `u_line_reset_sync`
+  and `u_cdc_reset_sync` in each block's APB slave and of the PHY's
+  `u_clock_stop_sync`, whose release is resynchronized by the stages
+  themselves.
+- The layout's make include names the reset synchronizers by instance
+  path, so a new reset synchronizer must be added there, or its stages fail
+  the record as untimed. The stage count catches a name that matches the
+  wrong number of registers, but not a register named there by mistake.
 - The exclusions of the line and branch coverage (elaboration-only table
   functions and unreachable default arms) are listed with their reasons in
   `doc/test_plan.rst`. Cover-point bins of scope `full` are checked only by
@@ -729,13 +758,11 @@ Link-time optimization of the generated model and compiling it at -O1 or
   outcome, and the burst of that allocation can underrun. The bound asked for, no wait in any
   allowed traffic, is not met, because it would take 32 Q totals
   (12,288 in the shipped builds, 96 register-file macros).
-- Synthesis estimates `hbl_onu` at W = 32 with 80 ps (XG-PON, the grant
-  scheduler's flush into the check unit's burst register) and 67 ps
-  (XGS-PON), and `hbl_onu_phy` at XG-PON W = 32 with 24 ps. The layouts
-  meet the clock with more than 800 ps there, and no retiming was made.
-- The layouts of `hbl_onu_phy` were not made again for release 1.2, whose
-  PHY differs from release 1.1's in the release number of its `ID`
-  register only. Its synthesis figures are of this release's RTL.
+- Synthesis estimates `hbl_onu` at W = 32 with 59 ps (XG-PON, the grant
+  scheduler's flush into the check unit's burst register) and 16 ps
+  (XGS-PON, the same flush into the check unit's late flag), and
+  `hbl_onu_phy` at XG-PON W = 32 with 30 ps. The layouts meet the clock
+  with more than 800 ps there, and no retiming was made.
 - The moved start of a `start_ref` grant is tested against the minimum
   burst spacing to the word, not to the bit.
 - The rules of the framing sublayer that differ by PON mode name the
