@@ -623,8 +623,8 @@ Time base
 Edges of ``clk_line`` are counted. Line bits are numbered as the deserializer
 delivers them before any slip, so that with no slip the receive word sampled
 at edge e holds line bits eW to eW + W - 1, bit W-1 of ``rx_data`` being line
-bit eW. The arrival of a frame is the line bit of its PSync's first bit, T =
-eW + d with d = s + o, where e is the edge that sampled the receive word
+bit eW. The arrival of a frame is the line bit of its PSync's first bit,
+T = eW + d with d = s + o, where e is the edge that sampled the receive word
 holding that bit, s is the number of slips since the line reset modulo W, and
 o is the position of that bit in the received word. The arrival offset d is 0
 to 2W - 2, and T lies in the span of edge e + 1 when d is W or more. In
