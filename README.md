@@ -304,7 +304,7 @@ targets named.
 | planted faults (the 137 live rows of `dv/mutants/mutants.tsv`, deliberate test bugs, M154 to M165 drawn over the decryption units), each run against its test in the simulator (a unit testbench, or `onu_start_ref_xgspon_w64` or `onu_ds_hec_xgspon_w64` for the tops) | 130 killed, 5 proved equivalent (`dv/mutants/equivalent/M32.eqy`, `M49.eqy`, `M54.eqy`, `M96.eqy`, `M121.eqy`), 2 survivors waived with their reasons (M69, M92) | | `make mutants` (in `make ci`) |
 | frame synchronizer hysteresis and the compatibility-mode lock phase, proved by k-induction at the full frame length | proved | proved | `make formal` |
 | grant scheduler: queue and response order, room, check edge, issue and LATE bounds, proved by k-induction in the four-grant build and in the same build with one delay frame (8 grants, 3 table entries) | proved (XG-PON), ten tasks, the longest 60 s | | `make formal` |
-| RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,197 of 1,204), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
+| RTL line and branch coverage over the unit testbenches and the `line` tests of `dv/tests_coverage.list`, the RTL of the framing sublayer and `hbl_onu` and that of decryption also on their own, and the test plan's cover points over them and the other tests of that list | 99.4 % of line points (1,200 of 1,207), 99.6 % of branch points (1,389 of 1,394); framing sublayer and `hbl_onu` 98.9 % (360 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 394 of 394 bins of scope `ci` | | `make ci` (record `build/cov/coverage.result`) |
 | the same over every Verilator run of `dv/tests.list` (485 runs, all passed), with every cover-point bin of scope `full` or `ci` | 99.8 % of line points (1,204 of 1,207), 99.7 % of branch points (1,394 of 1,398); framing sublayer and `hbl_onu` 99.2 % (361 of 364) and 99.3 % (606 of 610); decryption 100 % (57 of 57) and 100 % (68 of 68); 486 of 486 bins | | `make coverage JOBS=2` at fa0d82d, release 1.2's RTL (record `build/coverage/coverage.result`) |
 | every test of `dv/tests.list` in Verilator and the simulator (974 records) | 974 passed, 0 failed. In a first run with twelve jobs on the eight cores, the simulator's runs of `onu_us_timing_xgpon_w32` and `onu_us_timing_xgspon_w32` reached their 1,200 s limit; with eight jobs they passed in 973 s and 1,012 s | | `make test-all` at fa0d82d, release 1.2's RTL, with the records that the first run had not reached and those of `onu_ds_random`, whose stimulus changed after it, run at 9e1c07e |
 
@@ -527,10 +527,23 @@ and `make coverage` can also be run on their own.
 
 ### CI time
 
+A run of `.ci/run` of commit 5847cc1, this release's RTL, with eight jobs
+on the eight cores of an otherwise idle machine (a clean clone, `CI=true`,
+an empty `HOME`, no compiler cache carried over) took 36.0 minutes (2,159
+s) and ended with 716 passed and 0 failed. The processor times of its logs
+add up to about 17,200 CPU-seconds, nearly twice those of the two-job run
+below, as each of eight jobs on these cores runs slower. The 18 records
+added in this release (the mode-change tests and the second run of the
+frame-time table testbench) take 161 of them. A two-job run of the same
+commit pinned to two cores with `taskset`, on the same idle machine, was
+started after it and had not ended 84 minutes later, with the harness
+builds, the 40 proofs, the 64 coverage runs and 81 of the 574 test records
+done, so no two-job figure of this release is given.
+
 A two-job run of `.ci/run` (a clean clone, `CI=true`, an empty `HOME`, no
 compiler cache carried over, `JOBS=2`, pinned to two cores with `taskset`)
-of commit fa0d82d, this release's RTL, took 77.1 minutes (4,624 s) and
-ended with 698 passed and 0 failed. The other six cores ran this release's
+of commit fa0d82d, release 1.2's RTL, took 77.1 minutes (4,624 s) and
+ended with 698 passed and 0 failed. The other six cores ran release 1.2's
 coverage over the whole list and `make test-all` for the whole run, so the
 figure is an upper bound for an otherwise idle machine, not a measurement
 of one. Later commits change the stimulus of `onu_ds_random` and
@@ -539,9 +552,9 @@ are busy from the first minute to the last, so a run takes half its
 processor time. Release 1.1's runs took 61.4 minutes (commit b800430, idle
 machine) and 62.8 minutes (commit 6136fc7, loaded as above).
 
-The processor times, read from the `times` line that every test, harness,
-proof, lint, elaboration and planted-fault log ends with, are about 9,300
-CPU-seconds:
+The processor times of that run, read from the `times` line that every
+test, harness, proof, lint, elaboration and planted-fault log ends with,
+are about 9,300 CPU-seconds:
 
 | Checks | Records | CPU-seconds |
 |---|---|---|
@@ -589,8 +602,9 @@ Link-time optimization of the generated model and compiling it at -O1 or
 ## Known issues
 
 - The two-job CI run misses its target of 60 minutes: 77.1 minutes for
-  this release's RTL, measured with the other six cores loaded (see CI
-  time), after two attempts at the target in this release (the harness
+  release 1.2's RTL, measured with the other six cores loaded, and for this
+  release's RTL a run had not ended after 84 minutes (see CI time), after
+  two attempts at the target in release 1.2 (the harness
   compiled once for both runners, and the bit-sliced AES S-box). It needs
   about 2,000 CPU-seconds less. The largest cut left that keeps every check
   in CI at one build of each kind would move the `hbl_onu` Verilator runs
